@@ -1,0 +1,76 @@
+# Bushbaby-L1D build and check targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= 4
+export TMPDIR := /tmp
+
+RTL_F := rtl/bb_l1d.f
+CHECKERS_F := rtl/bb_l1d_checkers.f
+SRAM_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+STDCELL_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+
+# Shipped builds and their parameters
+BUILDS := default noamo nofilter
+PARAMS_default :=
+PARAMS_noamo := -GAMO_EN=0
+PARAMS_nofilter := -GSNOOP_FILTER_EN=0
+
+VERILATOR ?= verilator
+VFLAGS := --timing --assert -Wall -Wno-fatal -j $(JOBS) -O2 --x-assign unique --x-initial unique
+VFLAGS_TB := $(VFLAGS) -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-DECLFILENAME
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth pnr clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+# Lint every shipped build with Verilator
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall --top-module bb_l1d -f $(RTL_F) -f $(CHECKERS_F) \
+	    $(PARAMS_$$b) || exit 1; \
+	done
+	@echo "lint: verilator clean on $(BUILDS)"
+
+# Lint every shipped build with slang
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint: slang $$b"; \
+	  slang --top bb_l1d -f $(RTL_F) -f $(CHECKERS_F) $(PARAMS_$$b) -Weverything \
+	    -Wno-unused-but-set-net -Wno-implicit-net-port || exit 1; \
+	done
+	@echo "lint: slang clean on $(BUILDS)"
+
+# Elaborate every build in Yosys and reject latches, loops and bad drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  yosys -q -l $(BUILD)/elab/$$b.log -p "\
+	    read_verilog -lib -DFUNCTIONAL $(foreach m,$(MACROS),$(SRAM_V)/$(m).v); \
+	    read_verilog -lib $(STDCELL_V); \
+	    read_slang -D SYNTHESIS -f $(RTL_F) --top bb_l1d $(PARAMS_$$b); \
+	    hierarchy -check -top bb_l1d; proc; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert -noinit" || { echo "elab: $$b failed, see $(BUILD)/elab/$$b.log"; exit 1; }; \
+	done
+	@echo "elab: no latch, loop, undriven or multiply driven net on $(BUILDS)"
+
+# Unit and top-level tests
+test:
+	@bash dv/run_tests.sh $(BUILD)
+
+# Protocol model
+MODEL := dv/model/bb_l1d_protocol
+model:
+	@mkdir -p $(BUILD)/model
+	rumur $(MODEL).m --output $(BUILD)/model/protocol.c
+	cc -O2 -mcx16 -o $(BUILD)/model/protocol $(BUILD)/model/protocol.c -lpthread
+	@time $(BUILD)/model/protocol
+
+clean:
+	rm -rf $(BUILD)
