@@ -351,6 +351,8 @@ package bb_l1d_pkg;
   } errors_t;
 
   // Address helpers
+  // Each helper takes a whole address and returns one field, so the other bits are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t addr_set(paddr_t addr);
     return addr[OFFSET_W+:SET_W];
   endfunction
@@ -374,6 +376,8 @@ package bb_l1d_pkg;
   function automatic tag_t line_tag(line_addr_t line);
     return line[LINE_ADDR_W-1-:TAG_W];
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fold a tag into its way-prediction utag
   function automatic utag_t tag_utag(tag_t tag);

@@ -1,0 +1,510 @@
+// Tag, state and data arrays
+
+module bb_arrays
+  import bb_l1d_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Tag macros
+  input  logic            lsu_arr_tag_rd_s0_i,
+  input  logic            lsu_arr_tag_wr_s0_i,
+  input  set_t            lsu_arr_tag_set_s0_i,
+  input  way_t            lsu_arr_tag_wr_way_s0_i,
+  input  tag_t            lsu_arr_tag_wr_tag_s0_i,
+  output tag_t [WAYS-1:0] arr_lsu_tag_s1_o,
+
+  // Way prediction read
+  input  set_t              lsu_arr_pred_set_s0_i,
+  output utag_t  [WAYS-1:0] arr_lsu_pred_utag_s0_o,
+  output moesi_e [WAYS-1:0] arr_lsu_pred_state_s0_o,
+
+  // State and PLRU read
+  input  set_t                lsu_arr_state_set_s1_i,
+  output moesi_e [  WAYS-1:0] arr_lsu_state_s1_o,
+  output logic   [PLRU_W-1:0] arr_lsu_plru_s1_o,
+
+  // State, utag and PLRU updates
+  input logic   lsu_arr_state_wr_s2_i,
+  input set_t   lsu_arr_state_wr_set_s2_i,
+  input way_t   lsu_arr_state_wr_way_s2_i,
+  input moesi_e lsu_arr_state_wr_state_s2_i,
+  input logic   lsu_arr_utag_wr_s2_i,
+  input utag_t  lsu_arr_utag_wr_utag_s2_i,
+  input logic   lsu_arr_plru_touch_s2_i,
+  input set_t   lsu_arr_plru_touch_set_s2_i,
+  input way_t   lsu_arr_plru_touch_way_s2_i,
+
+  // Pipeline bank access
+  input  logic     lsu_arr_bank_rd_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // The load flag is only probed by the testbench for its bank-enable count.
+  input  logic     lsu_arr_bank_rd_load_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  bank_rd_t lsu_arr_bank_rd_i,
+  output data_t    arr_lsu_bank_rdata_o,
+  input  logic     lsu_arr_bank_wr_valid_i,
+  input  bank_wr_t lsu_arr_bank_wr_i,
+  output logic     arr_lsu_bank_wr_ready_o,
+
+  // Snoop burst
+  input  logic       lsu_arr_snp_burst_valid_s1_i,
+  input  burst_req_t lsu_arr_snp_burst_s1_i,
+  output logic       arr_lsu_snp_burst_busy_o,
+  input  logic       lsu_arr_snoop_hold_i,
+
+  // Install writes
+  input  logic     mshr_arr_wr_valid_i,
+  input  bank_wr_t mshr_arr_wr_i,
+  output logic     arr_mshr_wr_ready_o,
+
+  // Victim copy
+  input  logic        vb_arr_copy_valid_i,
+  input  burst_req_t  vb_arr_copy_i,
+  output logic        arr_vb_copy_ready_o,
+  output logic        arr_vb_beat_valid_o,
+  output burst_beat_t arr_vb_beat_o,
+
+  // Snoop controller
+  output logic                   arr_snp_beat_valid_o,
+  output burst_beat_t            arr_snp_beat_o,
+  input  set_t                   snp_arr_state_set_i,
+  output moesi_e      [WAYS-1:0] arr_snp_state_o
+);
+
+  localparam int unsigned BANK_ROWS = SETS * DWORDS;
+  localparam int unsigned TAG_ROWS = 256;
+  localparam int unsigned TAG_ROW_W = $clog2(TAG_ROWS);
+  localparam int unsigned TAG_MACRO_W = 32;
+  localparam dword_t LAST_DWORD = dword_t'(DWORDS - 1);
+
+  // Tree-PLRU bits
+  localparam int unsigned PLRU_ROOT = 0;
+  localparam int unsigned PLRU_LOW_PAIR = 1;
+  localparam int unsigned PLRU_HIGH_PAIR = 2;
+
+  typedef moesi_e [WAYS-1:0] way_states_t;
+  typedef utag_t [WAYS-1:0] way_utags_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+
+  function automatic data_t strb_to_mask(strb_t strb);
+    data_t mask;
+    for (int unsigned i = 0; i < STRB_W; i++) begin
+      mask[i*8+:8] = {8{strb[i]}};
+    end
+    return mask;
+  endfunction
+
+  // Point every bit on the path of the touched way away from it
+  function automatic plru_t plru_touch(plru_t bits, way_t way);
+    plru_t touched;
+    touched = bits;
+    touched[PLRU_ROOT] = ~way[1];
+    if (way[1]) begin
+      touched[PLRU_HIGH_PAIR] = ~way[0];
+    end else begin
+      touched[PLRU_LOW_PAIR] = ~way[0];
+    end
+    return touched;
+  endfunction
+
+  function automatic way_states_t state_bypass(way_states_t stored, logic hit, way_t way,
+                                               moesi_e state);
+    way_states_t states;
+    states = stored;
+    if (hit) begin
+      states[way] = state;
+    end
+    return states;
+  endfunction
+
+  function automatic way_utags_t utag_bypass(way_utags_t stored, logic hit, way_t way, utag_t utag);
+    way_utags_t utags;
+    utags = stored;
+    if (hit) begin
+      utags[way] = utag;
+    end
+    return utags;
+  endfunction
+
+  // State, utag and PLRU flops
+
+  way_states_t [SETS-1:0] state_q;
+  way_utags_t  [SETS-1:0] utag_q;
+  plru_t       [SETS-1:0] plru_q;
+
+  logic                   pred_state_hit_s0;
+  logic                   pred_utag_hit_s0;
+  logic                   lsu_state_hit_s1;
+  logic                   snp_state_hit;
+  logic                   plru_hit_s1;
+  plru_t                  plru_stored_s1;
+
+  // Write the state of one way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: '{default: ST_I}};
+    end else if (lsu_arr_state_wr_s2_i) begin
+      state_q[lsu_arr_state_wr_set_s2_i][lsu_arr_state_wr_way_s2_i] <= lsu_arr_state_wr_state_s2_i;
+    end
+  end
+
+  // Write the utag of an installed way
+  always_ff @(posedge clk_i) begin
+    if (lsu_arr_utag_wr_s2_i) begin
+      utag_q[lsu_arr_state_wr_set_s2_i][lsu_arr_state_wr_way_s2_i] <= lsu_arr_utag_wr_utag_s2_i;
+    end
+  end
+
+  // Touch the PLRU tree of one set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_q <= '0;
+    end else if (lsu_arr_plru_touch_s2_i) begin
+      plru_q[lsu_arr_plru_touch_set_s2_i] <=
+        plru_touch(plru_q[lsu_arr_plru_touch_set_s2_i], lsu_arr_plru_touch_way_s2_i);
+    end
+  end
+
+  // Match this cycle's writes against every read set
+  assign pred_state_hit_s0 = lsu_arr_state_wr_s2_i &&
+      (lsu_arr_state_wr_set_s2_i == lsu_arr_pred_set_s0_i);
+  assign pred_utag_hit_s0 = lsu_arr_utag_wr_s2_i &&
+      (lsu_arr_state_wr_set_s2_i == lsu_arr_pred_set_s0_i);
+  assign lsu_state_hit_s1 = lsu_arr_state_wr_s2_i &&
+      (lsu_arr_state_wr_set_s2_i == lsu_arr_state_set_s1_i);
+  assign snp_state_hit = lsu_arr_state_wr_s2_i &&
+      (lsu_arr_state_wr_set_s2_i == snp_arr_state_set_i);
+  assign plru_hit_s1 = lsu_arr_plru_touch_s2_i &&
+      (lsu_arr_plru_touch_set_s2_i == lsu_arr_state_set_s1_i);
+
+  // Read with this cycle's write applied
+  // The prediction set arrives late from a core input. Its compare with the write set runs
+  // beside the 128:1 mux, so only a 2:1 select per way follows the mux.
+  assign arr_lsu_pred_state_s0_o = state_bypass(
+    state_q[lsu_arr_pred_set_s0_i],
+    pred_state_hit_s0,
+    lsu_arr_state_wr_way_s2_i,
+    lsu_arr_state_wr_state_s2_i
+  );
+  assign arr_lsu_pred_utag_s0_o = utag_bypass(
+    utag_q[lsu_arr_pred_set_s0_i],
+    pred_utag_hit_s0,
+    lsu_arr_state_wr_way_s2_i,
+    lsu_arr_utag_wr_utag_s2_i
+  );
+  assign arr_lsu_state_s1_o = state_bypass(
+    state_q[lsu_arr_state_set_s1_i],
+    lsu_state_hit_s1,
+    lsu_arr_state_wr_way_s2_i,
+    lsu_arr_state_wr_state_s2_i
+  );
+  assign arr_snp_state_o = state_bypass(
+    state_q[snp_arr_state_set_i],
+    snp_state_hit,
+    lsu_arr_state_wr_way_s2_i,
+    lsu_arr_state_wr_state_s2_i
+  );
+  assign plru_stored_s1 = plru_q[lsu_arr_state_set_s1_i];
+
+  always_comb begin
+    if (plru_hit_s1) begin
+      arr_lsu_plru_s1_o = plru_touch(plru_stored_s1, lsu_arr_plru_touch_way_s2_i);
+    end else begin
+      arr_lsu_plru_s1_o = plru_stored_s1;
+    end
+  end
+
+  // Tag macros
+
+  logic [  TAG_ROW_W-1:0] tag_row_s0;
+  logic [TAG_MACRO_W-1:0] tag_wdata_s0;
+
+  assign tag_row_s0   = TAG_ROW_W'(lsu_arr_tag_set_s0_i);
+  assign tag_wdata_s0 = TAG_MACRO_W'(lsu_arr_tag_wr_tag_s0_i);
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_tag
+    logic tag_req_s0;
+    // verilator lint_off UNUSEDSIGNAL
+    // Bits above the tag are written as zero and never read.
+    logic [TAG_MACRO_W-1:0] tag_rdata_s1;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign tag_req_s0 = lsu_arr_tag_rd_s0_i ||
+        (lsu_arr_tag_wr_s0_i && (lsu_arr_tag_wr_way_s0_i == way_t'(way)));
+
+    bb_sram_sp #(
+      .DEPTH(TAG_ROWS),
+      .WIDTH(TAG_MACRO_W)
+    ) u_tag (
+      .clk_i  (clk_i),
+      .req_i  (tag_req_s0),
+      .we_i   (lsu_arr_tag_wr_s0_i),
+      .addr_i (tag_row_s0),
+      .wdata_i(tag_wdata_s0),
+      .wmask_i('1),
+      .rdata_o(tag_rdata_s1)
+    );
+
+    assign arr_lsu_tag_s1_o[way] = tag_rdata_s1[TAG_W-1:0];
+  end
+
+  // Snoop burst reader
+
+  logic      snp_active_q;
+  set_t      snp_set_q;
+  way_t      snp_way_q;
+  dword_t    snp_dword_q;
+  logic      snp_start;
+  logic      snp_rd_valid;
+  way_t      snp_rd_way;
+  dword_t    snp_rd_dword;
+  bank_row_t snp_rd_row;
+  logic      snp_beat_valid_q;
+  way_t      snp_beat_way_q;
+  dword_t    snp_beat_dword_q;
+
+  assign snp_start = lsu_arr_snp_burst_valid_s1_i && !snp_active_q;
+
+  // Issue dword 0 in the start cycle, then one dword per cycle
+  always_comb begin
+    snp_rd_valid = snp_active_q || lsu_arr_snp_burst_valid_s1_i;
+    if (snp_active_q) begin
+      snp_rd_way   = snp_way_q;
+      snp_rd_dword = snp_dword_q;
+      snp_rd_row   = {snp_set_q, snp_dword_q};
+    end else begin
+      snp_rd_way   = lsu_arr_snp_burst_s1_i.way;
+      snp_rd_dword = '0;
+      snp_rd_row   = {lsu_arr_snp_burst_s1_i.set, dword_t'(0)};
+    end
+  end
+
+  // Count the burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_active_q <= 1'b0;
+      snp_dword_q  <= '0;
+    end else if (snp_rd_valid) begin
+      snp_active_q <= snp_rd_dword != LAST_DWORD;
+      snp_dword_q  <= snp_rd_dword + dword_t'(1);
+    end
+  end
+
+  // Capture the line at the start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_set_q <= '0;
+      snp_way_q <= '0;
+    end else if (snp_start) begin
+      snp_set_q <= lsu_arr_snp_burst_s1_i.set;
+      snp_way_q <= lsu_arr_snp_burst_s1_i.way;
+    end
+  end
+
+  // Mark the beat read this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_beat_valid_q <= 1'b0;
+    end else begin
+      snp_beat_valid_q <= snp_rd_valid;
+    end
+  end
+
+  // Keep the bank and dword of the beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_beat_way_q   <= '0;
+      snp_beat_dword_q <= '0;
+    end else if (snp_rd_valid) begin
+      snp_beat_way_q   <= snp_rd_way;
+      snp_beat_dword_q <= snp_rd_dword;
+    end
+  end
+
+  assign arr_lsu_snp_burst_busy_o = snp_active_q;
+
+  // Victim copy reader
+
+  logic      copy_active_q;
+  set_t      copy_set_q;
+  way_t      copy_way_q;
+  dword_t    copy_dword_q;
+  logic      copy_rd_grant;
+  logic      copy_rd_last;
+  logic      copy_accept;
+  bank_row_t copy_rd_row;
+  logic      copy_beat_valid_q;
+  way_t      copy_beat_way_q;
+  dword_t    copy_beat_dword_q;
+
+  assign copy_rd_row = {copy_set_q, copy_dword_q};
+  assign copy_rd_last = copy_rd_grant && (copy_dword_q == LAST_DWORD);
+
+  // Take the next copy in the cycle the last dword of the current one is read
+  assign arr_vb_copy_ready_o = !copy_active_q || copy_rd_last;
+  assign copy_accept = vb_arr_copy_valid_i && arr_vb_copy_ready_o;
+
+  // Advance on every granted read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_active_q <= 1'b0;
+      copy_dword_q  <= '0;
+    end else if (copy_accept) begin
+      copy_active_q <= 1'b1;
+      copy_dword_q  <= '0;
+    end else if (copy_rd_grant) begin
+      copy_active_q <= !copy_rd_last;
+      copy_dword_q  <= copy_dword_q + dword_t'(1);
+    end
+  end
+
+  // Capture the line on accept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_set_q <= '0;
+      copy_way_q <= '0;
+    end else if (copy_accept) begin
+      copy_set_q <= vb_arr_copy_i.set;
+      copy_way_q <= vb_arr_copy_i.way;
+    end
+  end
+
+  // Mark the beat read this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_beat_valid_q <= 1'b0;
+    end else begin
+      copy_beat_valid_q <= copy_rd_grant;
+    end
+  end
+
+  // Keep the bank and dword of the beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_beat_way_q   <= '0;
+      copy_beat_dword_q <= '0;
+    end else if (copy_rd_grant) begin
+      copy_beat_way_q   <= copy_way_q;
+      copy_beat_dword_q <= copy_dword_q;
+    end
+  end
+
+  // Bank arbitration
+
+  way_mask_t bank_snp_rd_req;
+  way_mask_t bank_pipe_rd_req;
+  way_mask_t bank_pipe_wr_req;
+  way_mask_t bank_mshr_wr_req;
+  way_mask_t bank_copy_rd_req;
+  way_mask_t bank_pipe_rd_sel;
+  way_mask_t bank_pipe_wr_sel;
+  way_mask_t bank_mshr_wr_sel;
+  way_mask_t bank_copy_rd_sel;
+  logic      install_open;
+
+  // Hold installs while a snoop op may still read the old line
+  assign install_open = !lsu_arr_snoop_hold_i && !snp_active_q && !lsu_arr_snp_burst_valid_s1_i;
+
+  // Decode the users of each bank
+  for (genvar way = 0; way < WAYS; way++) begin : g_bank_req
+    assign bank_snp_rd_req[way] = snp_rd_valid && (snp_rd_way == way_t'(way));
+    assign bank_pipe_rd_req[way] = lsu_arr_bank_rd_valid_i &&
+        (lsu_arr_bank_rd_i.way == way_t'(way));
+    assign bank_pipe_wr_req[way] = lsu_arr_bank_wr_valid_i &&
+        (lsu_arr_bank_wr_i.way == way_t'(way));
+    assign bank_mshr_wr_req[way] = mshr_arr_wr_valid_i && (mshr_arr_wr_i.way == way_t'(way));
+    assign bank_copy_rd_req[way] = copy_active_q && (copy_way_q == way_t'(way));
+  end
+
+  // Grant by fixed priority
+  assign bank_pipe_rd_sel = bank_pipe_rd_req & ~bank_snp_rd_req;
+  assign bank_pipe_wr_sel = bank_pipe_wr_req & ~bank_snp_rd_req & ~bank_pipe_rd_req;
+  assign bank_mshr_wr_sel = bank_mshr_wr_req & {WAYS{install_open}} & ~bank_snp_rd_req &
+      ~bank_pipe_rd_req & ~bank_pipe_wr_req;
+  assign bank_copy_rd_sel = bank_copy_rd_req & ~bank_snp_rd_req & ~bank_pipe_rd_req &
+      ~bank_pipe_wr_req & ~bank_mshr_wr_sel;
+
+  assign arr_lsu_bank_wr_ready_o = !bank_snp_rd_req[lsu_arr_bank_wr_i.way] &&
+      !bank_pipe_rd_req[lsu_arr_bank_wr_i.way];
+  assign arr_mshr_wr_ready_o = install_open && !bank_snp_rd_req[mshr_arr_wr_i.way] &&
+      !bank_pipe_rd_req[mshr_arr_wr_i.way] && !bank_pipe_wr_req[mshr_arr_wr_i.way];
+  assign copy_rd_grant = |bank_copy_rd_sel;
+
+  // Data banks
+
+  data_t [WAYS-1:0] bank_rdata;
+  way_t             pipe_rd_way_q;
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_bank
+    logic      bank_req;
+    logic      bank_we;
+    bank_row_t bank_row;
+    data_t     bank_wdata;
+    data_t     bank_wmask;
+
+    assign bank_req = bank_snp_rd_req[way] || bank_pipe_rd_sel[way] || bank_pipe_wr_sel[way] ||
+        bank_mshr_wr_sel[way] || bank_copy_rd_sel[way];
+    assign bank_we = bank_pipe_wr_sel[way] || bank_mshr_wr_sel[way];
+
+    // Select the row of the granted user
+    always_comb begin
+      if (bank_snp_rd_req[way]) begin
+        bank_row = snp_rd_row;
+      end else if (bank_pipe_rd_sel[way]) begin
+        bank_row = lsu_arr_bank_rd_i.row;
+      end else if (bank_pipe_wr_sel[way]) begin
+        bank_row = lsu_arr_bank_wr_i.row;
+      end else if (bank_mshr_wr_sel[way]) begin
+        bank_row = mshr_arr_wr_i.row;
+      end else begin
+        bank_row = copy_rd_row;
+      end
+    end
+
+    // Select the write data
+    always_comb begin
+      if (bank_pipe_wr_sel[way]) begin
+        bank_wdata = lsu_arr_bank_wr_i.data;
+        bank_wmask = strb_to_mask(lsu_arr_bank_wr_i.strb);
+      end else begin
+        bank_wdata = mshr_arr_wr_i.data;
+        bank_wmask = strb_to_mask(mshr_arr_wr_i.strb);
+      end
+    end
+
+    bb_sram_sp #(
+      .DEPTH(BANK_ROWS),
+      .WIDTH(DATA_W)
+    ) u_bank (
+      .clk_i  (clk_i),
+      .req_i  (bank_req),
+      .we_i   (bank_we),
+      .addr_i (bank_row),
+      .wdata_i(bank_wdata),
+      .wmask_i(bank_wmask),
+      .rdata_o(bank_rdata[way])
+    );
+  end
+
+  // Remember the way of the pipeline read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_rd_way_q <= '0;
+    end else if (lsu_arr_bank_rd_valid_i) begin
+      pipe_rd_way_q <= lsu_arr_bank_rd_i.way;
+    end
+  end
+
+  // Select the bank of each reader
+  assign arr_lsu_bank_rdata_o = bank_rdata[pipe_rd_way_q];
+
+  assign arr_snp_beat_valid_o = snp_beat_valid_q;
+  assign arr_snp_beat_o.beat  = snp_beat_dword_q;
+  assign arr_snp_beat_o.data  = bank_rdata[snp_beat_way_q];
+
+  assign arr_vb_beat_valid_o  = copy_beat_valid_q;
+  assign arr_vb_beat_o.beat   = copy_beat_dword_q;
+  assign arr_vb_beat_o.data   = bank_rdata[copy_beat_way_q];
+
+endmodule

@@ -1,0 +1,208 @@
+// Array checks
+
+module bb_arrays_checker
+  import bb_l1d_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Tags and state updates
+  input logic lsu_arr_tag_rd_s0_i,
+  input logic lsu_arr_tag_wr_s0_i,
+  input logic lsu_arr_state_wr_s2_i,
+  input logic lsu_arr_utag_wr_s2_i,
+  input logic lsu_arr_plru_touch_s2_i,
+  input set_t lsu_arr_plru_touch_set_s2_i,
+  input way_t lsu_arr_plru_touch_way_s2_i,
+  input logic [SETS-1:0][PLRU_W-1:0] plru_q,
+
+  // Bank users
+  input logic      lsu_arr_bank_rd_valid_i,
+  input logic      lsu_arr_bank_rd_load_i,
+  input way_t      lsu_arr_bank_rd_way_i,
+  input logic      lsu_arr_bank_wr_valid_i,
+  input way_t      lsu_arr_bank_wr_way_i,
+  input logic      arr_lsu_bank_wr_ready_o,
+  input logic      mshr_arr_wr_valid_i,
+  input way_t      mshr_arr_wr_way_i,
+  input logic      arr_mshr_wr_ready_o,
+  input logic      lsu_arr_snoop_hold_i,
+  input logic      snp_rd_valid,
+  input way_t      snp_rd_way,
+  input way_mask_t bank_snp_rd_req,
+  input way_mask_t bank_pipe_rd_sel,
+  input way_mask_t bank_pipe_wr_sel,
+  input way_mask_t bank_mshr_wr_sel,
+  input way_mask_t bank_copy_rd_sel,
+
+  // Burst readers
+  input logic   lsu_arr_snp_burst_valid_s1_i,
+  input logic   arr_lsu_snp_burst_busy_o,
+  input logic   arr_snp_beat_valid_o,
+  input dword_t arr_snp_beat_o_beat,
+  input logic   arr_vb_beat_valid_o,
+  input dword_t arr_vb_beat_o_beat
+);
+
+  localparam dword_t LAST_DWORD = dword_t'(DWORDS - 1);
+
+  localparam int unsigned PLRU_ROOT = 0;
+  localparam int unsigned PLRU_LOW_PAIR = 1;
+  localparam int unsigned PLRU_HIGH_PAIR = 2;
+
+  // Follow the tree to the next victim
+  function automatic way_t plru_victim(logic [PLRU_W-1:0] bits);
+    if (bits[PLRU_ROOT]) begin
+      return {1'b1, bits[PLRU_HIGH_PAIR]};
+    end
+    return {1'b0, bits[PLRU_LOW_PAIR]};
+  endfunction
+
+  logic   in_reset;
+  dword_t snp_beat_expect_q;
+  dword_t copy_beat_expect_q;
+  logic   plru_touched_q;
+  set_t   plru_touch_set_q;
+  way_t   plru_touch_way_q;
+
+  // Track the next beat of each reader
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_beat_expect_q <= '0;
+    end else if (arr_snp_beat_valid_o) begin
+      snp_beat_expect_q <= arr_snp_beat_o_beat + dword_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_beat_expect_q <= '0;
+    end else if (arr_vb_beat_valid_o) begin
+      copy_beat_expect_q <= arr_vb_beat_o_beat + dword_t'(1);
+    end
+  end
+
+  // Remember the last PLRU touch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_touched_q   <= 1'b0;
+      plru_touch_set_q <= '0;
+      plru_touch_way_q <= '0;
+    end else begin
+      plru_touched_q   <= lsu_arr_plru_touch_s2_i;
+      plru_touch_set_q <= lsu_arr_plru_touch_set_s2_i;
+      plru_touch_way_q <= lsu_arr_plru_touch_way_s2_i;
+    end
+  end
+
+  // Disable the checks in reset
+  // A net that is both an asynchronous reset and read in disable iff draws a SYNCASYNCNET lint
+  // warning, so the checks read an inverted copy.
+  assign in_reset = !rst_ni;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (in_reset);
+
+  // Tags and state updates
+  a_tag_rd_wr_apart :
+  assert property (!(lsu_arr_tag_rd_s0_i && lsu_arr_tag_wr_s0_i));
+
+  a_utag_with_state :
+  assert property (lsu_arr_utag_wr_s2_i |-> lsu_arr_state_wr_s2_i);
+
+  a_plru_away_from_touch :
+  assert property (plru_touched_q |-> plru_victim(plru_q[plru_touch_set_q]) != plru_touch_way_q);
+
+  // Pipeline bank access
+  a_pipe_rd_one_bank :
+  assert property ($onehot0(bank_pipe_rd_sel));
+
+  a_pipe_rd_load :
+  assert property (lsu_arr_bank_rd_load_i |-> lsu_arr_bank_rd_valid_i);
+
+  a_pipe_rd_no_snoop_bank :
+  assert property (lsu_arr_bank_rd_valid_i && snp_rd_valid |-> lsu_arr_bank_rd_way_i != snp_rd_way);
+
+  a_pipe_wr_done :
+  assert property (lsu_arr_bank_wr_valid_i && arr_lsu_bank_wr_ready_o |->
+                   bank_pipe_wr_sel[lsu_arr_bank_wr_way_i]);
+
+  // Install writes
+  a_install_done :
+  assert property (mshr_arr_wr_valid_i && arr_mshr_wr_ready_o |->
+                   bank_mshr_wr_sel[mshr_arr_wr_way_i]);
+
+  a_install_no_snoop_hold :
+  assert property (|bank_mshr_wr_sel |-> !lsu_arr_snoop_hold_i);
+
+  a_install_no_snoop_burst :
+  assert property (|bank_mshr_wr_sel |-> !snp_rd_valid);
+
+  // One user per bank and cycle
+  for (genvar way = 0; way < WAYS; way++) begin : g_bank
+    a_bank_one_user :
+    assert property ($onehot0(
+      {
+        bank_snp_rd_req[way],
+        bank_pipe_rd_sel[way],
+        bank_pipe_wr_sel[way],
+        bank_mshr_wr_sel[way],
+        bank_copy_rd_sel[way]
+      }
+    ));
+  end
+
+  // Snoop burst
+  a_snp_start_idle :
+  assert property (lsu_arr_snp_burst_valid_s1_i |-> !arr_lsu_snp_burst_busy_o);
+
+  a_snp_beat_order :
+  assert property (arr_snp_beat_valid_o |-> arr_snp_beat_o_beat == snp_beat_expect_q);
+
+  a_snp_beat_no_pause :
+  assert property (arr_snp_beat_valid_o && (arr_snp_beat_o_beat != LAST_DWORD) |=>
+                   arr_snp_beat_valid_o);
+
+  // Victim copy
+  a_copy_beat_order :
+  assert property (arr_vb_beat_valid_o |-> arr_vb_beat_o_beat == copy_beat_expect_q);
+
+endmodule
+
+bind bb_arrays bb_arrays_checker u_arrays_checker (
+  .clk_i                       (clk_i),
+  .rst_ni                      (rst_ni),
+  .lsu_arr_tag_rd_s0_i         (lsu_arr_tag_rd_s0_i),
+  .lsu_arr_tag_wr_s0_i         (lsu_arr_tag_wr_s0_i),
+  .lsu_arr_state_wr_s2_i       (lsu_arr_state_wr_s2_i),
+  .lsu_arr_utag_wr_s2_i        (lsu_arr_utag_wr_s2_i),
+  .lsu_arr_plru_touch_s2_i     (lsu_arr_plru_touch_s2_i),
+  .lsu_arr_plru_touch_set_s2_i (lsu_arr_plru_touch_set_s2_i),
+  .lsu_arr_plru_touch_way_s2_i (lsu_arr_plru_touch_way_s2_i),
+  .plru_q                      (plru_q),
+  .lsu_arr_bank_rd_valid_i     (lsu_arr_bank_rd_valid_i),
+  .lsu_arr_bank_rd_load_i      (lsu_arr_bank_rd_load_i),
+  .lsu_arr_bank_rd_way_i       (lsu_arr_bank_rd_i.way),
+  .lsu_arr_bank_wr_valid_i     (lsu_arr_bank_wr_valid_i),
+  .lsu_arr_bank_wr_way_i       (lsu_arr_bank_wr_i.way),
+  .arr_lsu_bank_wr_ready_o     (arr_lsu_bank_wr_ready_o),
+  .mshr_arr_wr_valid_i         (mshr_arr_wr_valid_i),
+  .mshr_arr_wr_way_i           (mshr_arr_wr_i.way),
+  .arr_mshr_wr_ready_o         (arr_mshr_wr_ready_o),
+  .lsu_arr_snoop_hold_i        (lsu_arr_snoop_hold_i),
+  .snp_rd_valid                (snp_rd_valid),
+  .snp_rd_way                  (snp_rd_way),
+  .bank_snp_rd_req             (bank_snp_rd_req),
+  .bank_pipe_rd_sel            (bank_pipe_rd_sel),
+  .bank_pipe_wr_sel            (bank_pipe_wr_sel),
+  .bank_mshr_wr_sel            (bank_mshr_wr_sel),
+  .bank_copy_rd_sel            (bank_copy_rd_sel),
+  .lsu_arr_snp_burst_valid_s1_i(lsu_arr_snp_burst_valid_s1_i),
+  .arr_lsu_snp_burst_busy_o    (arr_lsu_snp_burst_busy_o),
+  .arr_snp_beat_valid_o        (arr_snp_beat_valid_o),
+  .arr_snp_beat_o_beat         (arr_snp_beat_o.beat),
+  .arr_vb_beat_valid_o         (arr_vb_beat_valid_o),
+  .arr_vb_beat_o_beat          (arr_vb_beat_o.beat)
+);
