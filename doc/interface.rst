@@ -123,12 +123,14 @@ A sender may send one flit per credit it holds. The receiver returns one credit 
 ================ ========================== ===============================================
 Channel          Credits granted by         Initial credits
 ================ ========================== ===============================================
-REQ              home                       at least 9
+REQ              home                       9 to 31
 SNP              cache                      1
-SRSP             home                       at least 8
+SRSP             home                       8 to 31
 DAT              cache                      4
-ACK              home                       at least 1
+ACK              home                       1 to 31
 ================ ========================== ===============================================
+
+The cache counts at most 31 credits per channel, so the home must never hold more than 31 of its own credits outstanding at the cache.
 
 Each end drives a link-up level. ``l1d_home_link_up_o`` is low during reset and rises in the first cycle after the reset is released. A receiver returns its initial credits, one pulse per cycle, only after it sees the other end's link-up high. The counters of the credits it holds stay at zero while the other end's link-up is low. The two ends may therefore leave reset in different cycles without losing credits. If the home's link-up falls while the cache is out of reset, the cache must be reset too.
 

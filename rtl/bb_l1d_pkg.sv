@@ -2,6 +2,9 @@
 
 package bb_l1d_pkg;
 
+  // Each unit uses only some of the shared constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Geometry
   localparam int unsigned PADDR_W = 40;
   localparam int unsigned DATA_W = 64;
@@ -400,5 +403,7 @@ package bb_l1d_pkg;
   function automatic logic state_unique(moesi_e state);
     return (state == ST_M) || (state == ST_E);
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

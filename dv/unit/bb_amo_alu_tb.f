@@ -1,0 +1,3 @@
+rtl/bb_l1d_pkg.sv
+rtl/bb_amo_alu.sv
+dv/unit/bb_amo_alu_tb.sv
