@@ -9,7 +9,7 @@ RTL_F := rtl/bb_l1d.f
 CHECKERS_F := rtl/bb_l1d_checkers.f
 SRAM_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
-STDCELL_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+STDCELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 # Shipped builds and their parameters
 BUILDS := default noamo nofilter
@@ -40,8 +40,7 @@ lint-verilator:
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "lint: slang $$b"; \
-	  slang --top bb_l1d -f $(RTL_F) -f $(CHECKERS_F) $(PARAMS_$$b) -Weverything \
-	    -Wno-unused-but-set-net -Wno-implicit-net-port || exit 1; \
+	  slang --top bb_l1d -f $(RTL_F) -f $(CHECKERS_F) $(PARAMS_$$b) -Wextra -Werror || exit 1; \
 	done
 	@echo "lint: slang clean on $(BUILDS)"
 
@@ -52,7 +51,7 @@ elab:
 	  echo "elab: yosys $$b"; \
 	  yosys -q -l $(BUILD)/elab/$$b.log -p "\
 	    read_verilog -lib -DFUNCTIONAL $(foreach m,$(MACROS),$(SRAM_V)/$(m).v); \
-	    read_verilog -lib $(STDCELL_V); \
+	    read_liberty -lib $(STDCELL_LIB); \
 	    read_slang -D SYNTHESIS -f $(RTL_F) --top bb_l1d $(PARAMS_$$b); \
 	    hierarchy -check -top bb_l1d; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \

@@ -8,7 +8,11 @@ module bb_reset_sync #(
   output logic rst_no
 );
 
+  // The last stage drives the asynchronous resets of the block while the earlier stages feed it
+  // as data, which is what a reset synchronizer does.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after STAGES edges
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,0 +1,297 @@
+// Bushbaby-L1D MSHR file assertions
+
+module bb_mshr_file_checker
+  import bb_l1d_pkg::*;
+(
+    input logic clk_i,
+    // The checker samples the asynchronous reset synchronously to disable its assertions
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Ports of the MSHR file
+    input logic      lsu_mshr_alloc_valid_s1_i,
+    input req_msg_e  alloc_msg,
+    input logic      alloc_way_valid,
+    input moesi_e    alloc_line_state,
+    input logic      lsu_mshr_merge_valid_s1_i,
+    input mshr_id_t  lsu_mshr_merge_id_s1_i,
+    input logic      mshr_lsu_op_valid_o,
+    input mshr_op_t  mshr_lsu_op_o,
+    input logic      lsu_mshr_op_ready_i,
+    input logic      lsu_mshr_replay_done_s1_i,
+    input mshr_id_t  lsu_mshr_replay_id_s1_i,
+    input logic      mshr_arr_wr_valid_o,
+    input bank_wr_t  mshr_arr_wr_o,
+    input logic      arr_mshr_wr_ready_i,
+    input logic      mshr_fab_req_valid_o,
+    input req_flit_t mshr_fab_req_o,
+    input logic      fab_mshr_req_ready_i,
+    input logic      mshr_fab_ack_valid_o,
+    input ack_flit_t mshr_fab_ack_o,
+    input logic      fab_mshr_ack_ready_i,
+
+    // Entry state
+    input logic       [MSHRS-1:0]                 entry_active,
+    input logic       [MSHRS-1:0]                 entry_active_next,
+    input line_addr_t [MSHRS-1:0]                 entry_line,
+    input logic       [MSHRS-1:0]                 entry_merge_ok,
+    input logic       [MSHRS-1:0]                 entry_way_reserved,
+    input set_t       [MSHRS-1:0]                 entry_set,
+    input way_t       [MSHRS-1:0]                 entry_way,
+    input logic       [MSHRS-1:0]                 entry_expect_fill,
+    input logic       [MSHRS-1:0]                 entry_expect_atomic,
+    input logic       [MSHRS-1:0][    DWORDS-1:0] entry_present,
+    input logic       [MSHRS-1:0][MSHR_SLOTS-1:0] entry_slot_valid,
+    input logic       [MSHRS-1:0][MSHR_SLOTS-1:0] entry_slot_done,
+    input logic       [MSHRS-1:0][MSHR_SLOTS-1:0] entry_slot_issued,
+    input logic       [MSHRS-1:0]                 entry_ack_retire,
+    input logic       [MSHRS-1:0]                 alloc_valid,
+    input logic       [MSHRS-1:0]                 ack_taken,
+
+    // Fill buffer and op register
+    input logic                       dat_write,
+    input logic                       dat_is_fill,
+    input mshr_id_t                   dat_id,
+    input dword_t                     dat_beat,
+    input logic     [MSHR_SLOT_W-1:0] op_slot_q,
+
+    // Held acknowledgement
+    input logic                     held_valid_q,
+    input logic                     held_release_q,
+    input logic [LR_ACK_HOLD_W-1:0] held_count_q,
+    input logic                     held_capture,
+    input logic                     held_to_ack,
+    input logic                     ack_free
+);
+
+  logic     [     MSHRS-1:0]                  replay_seen_q;
+  logic     [     MSHRS-1:0][MSHR_SLOT_W-1:0] replay_last_q;
+  logic     [     MSHRS-1:0]                  granted_q;
+  logic     [     MSHRS-1:0]                  shared_install_q;
+  logic                                       op_fire;
+  logic     [MSHR_SLOTS-1:0]                  slot_one;
+  mshr_id_t                                   op_id;
+
+  assign slot_one = MSHR_SLOTS'(1);
+  assign op_fire = mshr_lsu_op_valid_o && lsu_mshr_op_ready_i;
+  assign op_id = mshr_lsu_op_o.id;
+
+  // Track replays and installs of each entry since its allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_seen_q    <= '0;
+      replay_last_q    <= '0;
+      granted_q        <= '0;
+      shared_install_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MSHRS; k++) begin
+        if (alloc_valid[k]) begin
+          replay_seen_q[k]    <= 1'b0;
+          granted_q[k]        <= 1'b0;
+          shared_install_q[k] <= 1'b0;
+        end
+      end
+      if (op_fire && mshr_lsu_op_o.kind == MOP_REPLAY) begin
+        replay_seen_q[op_id] <= 1'b1;
+        replay_last_q[op_id] <= op_slot_q;
+      end
+      if (op_fire && mshr_lsu_op_o.kind inside {MOP_INSTALL, MOP_GRANT}) begin
+        granted_q[op_id] <= 1'b1;
+        shared_install_q[op_id] <= mshr_lsu_op_o.kind == MOP_INSTALL && mshr_lsu_op_o.state == ST_S;
+      end
+    end
+  end
+
+  // Handshakes
+  a_op_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_lsu_op_valid_o && !lsu_mshr_op_ready_i |=> mshr_lsu_op_valid_o && $stable(
+      mshr_lsu_op_o
+  ));
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_fab_req_valid_o && !fab_mshr_req_ready_i |=>
+      mshr_fab_req_valid_o && $stable(
+      mshr_fab_req_o
+  ));
+
+  a_ack_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_fab_ack_valid_o && !fab_mshr_ack_ready_i |=>
+      mshr_fab_ack_valid_o && $stable(
+      mshr_fab_ack_o
+  ));
+
+  a_install_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_arr_wr_valid_o && !arr_mshr_wr_ready_i |=>
+      mshr_arr_wr_valid_o && $stable(
+      mshr_arr_wr_o
+  ));
+
+  a_install_full_strobes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_arr_wr_valid_o |-> mshr_arr_wr_o.strb == '1);
+
+  // Pipeline requests
+  a_alloc_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_alloc_valid_s1_i |-> !(&entry_active));
+
+  a_alloc_has_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_alloc_valid_s1_i && alloc_msg != REQ_ATOMIC_UNCACHED |-> alloc_way_valid);
+
+  a_upgrade_from_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_alloc_valid_s1_i && alloc_msg == REQ_UPGRADE |->
+      alloc_line_state inside {ST_S, ST_O});
+
+  a_merge_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_merge_valid_s1_i |->
+      entry_active[lsu_mshr_merge_id_s1_i] && entry_merge_ok[lsu_mshr_merge_id_s1_i]);
+
+  a_replay_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_replay_done_s1_i |-> entry_slot_issued[lsu_mshr_replay_id_s1_i] != '0);
+
+  // Fill flits
+  a_fill_row_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_write |-> entry_active[dat_id] &&
+      (dat_is_fill ? entry_expect_fill[dat_id] && !entry_present[dat_id][dat_beat]
+                   : entry_expect_atomic[dat_id]));
+
+  for (genvar k = 0; k < MSHRS; k++) begin : g_entry
+
+    // Slots fill from slot 0 in arrival order and are never dropped
+    a_slot_prefix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((entry_slot_valid[k] + slot_one) & entry_slot_valid[k]) == '0);
+
+    a_slot_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_active[k] && !alloc_valid[k] |=>
+        (entry_slot_valid[k] & $past(
+        entry_slot_valid[k]
+    )) == $past(
+        entry_slot_valid[k]
+    ) && (entry_slot_done[k] & $past(
+        entry_slot_done[k]
+    )) == $past(
+        entry_slot_done[k]
+    ));
+
+    a_slot_flags :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((entry_slot_done[k] | entry_slot_issued[k]) & ~entry_slot_valid[k]) == '0 &&
+      (entry_slot_done[k] & entry_slot_issued[k]) == '0);
+
+    // Replays come after the install or grant, in slot order
+    a_replay_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_fire && mshr_lsu_op_o.kind == MOP_REPLAY && op_id == mshr_id_t'(k) |->
+        granted_q[k] && (!replay_seen_q[k] || op_slot_q > replay_last_q[k]));
+
+    // The acknowledgement follows retirement, or a shared install that goes on to Upgrade
+    a_ack_after_retire :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_taken[k] && entry_ack_retire[k] |->
+        (entry_slot_valid[k] & ~entry_slot_done[k]) == '0 && entry_slot_issued[k] == '0);
+
+    a_ack_early_shared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_taken[k] && !entry_ack_retire[k] |-> shared_install_q[k]);
+
+    a_ack_frees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_taken[k] && entry_ack_retire[k] |-> !entry_active_next[k]);
+
+    // Retirement
+    a_retire_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_active[k] && !entry_active_next[k] |->
+        (entry_slot_valid[k] & ~entry_slot_done[k]) == '0 && entry_slot_issued[k] == '0);
+
+    for (genvar j = k + 1; j < MSHRS; j++) begin : g_pair
+      a_one_entry_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(entry_active[k] && entry_active[j] && entry_line[k] == entry_line[j]));
+
+      a_reserved_way_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(entry_way_reserved[k] && entry_way_reserved[j] && entry_set[k] == entry_set[j] &&
+          entry_way[k] == entry_way[j]));
+    end
+  end
+
+  // Held LR acknowledgement
+  a_held_release_by_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_valid_q && !held_capture && held_count_q == LR_ACK_HOLD_W'(LR_ACK_HOLD_CYCLES - 1) |->
+      held_release_q);
+
+  a_held_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_valid_q && held_release_q && ack_free |-> held_to_ack);
+
+  a_held_not_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_capture && held_valid_q |-> held_to_ack);
+
+endmodule
+
+bind bb_mshr_file bb_mshr_file_checker u_checker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .lsu_mshr_alloc_valid_s1_i(lsu_mshr_alloc_valid_s1_i),
+    .alloc_msg                (lsu_mshr_alloc_s1_i.msg),
+    .alloc_way_valid          (lsu_mshr_alloc_s1_i.way_valid),
+    .alloc_line_state         (lsu_mshr_alloc_s1_i.line_state),
+    .lsu_mshr_merge_valid_s1_i(lsu_mshr_merge_valid_s1_i),
+    .lsu_mshr_merge_id_s1_i   (lsu_mshr_merge_id_s1_i),
+    .mshr_lsu_op_valid_o      (mshr_lsu_op_valid_o),
+    .mshr_lsu_op_o            (mshr_lsu_op_o),
+    .lsu_mshr_op_ready_i      (lsu_mshr_op_ready_i),
+    .lsu_mshr_replay_done_s1_i(lsu_mshr_replay_done_s1_i),
+    .lsu_mshr_replay_id_s1_i  (lsu_mshr_replay_id_s1_i),
+    .mshr_arr_wr_valid_o      (mshr_arr_wr_valid_o),
+    .mshr_arr_wr_o            (mshr_arr_wr_o),
+    .arr_mshr_wr_ready_i      (arr_mshr_wr_ready_i),
+    .mshr_fab_req_valid_o     (mshr_fab_req_valid_o),
+    .mshr_fab_req_o           (mshr_fab_req_o),
+    .fab_mshr_req_ready_i     (fab_mshr_req_ready_i),
+    .mshr_fab_ack_valid_o     (mshr_fab_ack_valid_o),
+    .mshr_fab_ack_o           (mshr_fab_ack_o),
+    .fab_mshr_ack_ready_i     (fab_mshr_ack_ready_i),
+    .entry_active             (entry_active),
+    .entry_active_next        (entry_active_next),
+    .entry_line               (entry_line),
+    .entry_merge_ok           (entry_merge_ok),
+    .entry_way_reserved       (entry_way_reserved),
+    .entry_set                (entry_set),
+    .entry_way                (entry_way),
+    .entry_expect_fill        (entry_expect_fill),
+    .entry_expect_atomic      (entry_expect_atomic),
+    .entry_present            (entry_present),
+    .entry_slot_valid         (entry_slot_valid),
+    .entry_slot_done          (entry_slot_done),
+    .entry_slot_issued        (entry_slot_issued),
+    .entry_ack_retire         (entry_ack_retire),
+    .alloc_valid              (alloc_valid),
+    .ack_taken                (ack_taken),
+    .dat_write                (dat_write),
+    .dat_is_fill              (dat_is_fill),
+    .dat_id                   (dat_id),
+    .dat_beat                 (dat_beat),
+    .op_slot_q                (op_slot_q),
+    .held_valid_q             (held_valid_q),
+    .held_release_q           (held_release_q),
+    .held_count_q             (held_count_q),
+    .held_capture             (held_capture),
+    .held_to_ack              (held_to_ack),
+    .ack_free                 (ack_free)
+);
