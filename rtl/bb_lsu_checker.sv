@@ -1,0 +1,303 @@
+// Load/store pipeline assertions
+
+// The checker samples the asynchronous reset in its properties.
+/* verilator lint_off SYNCASYNCNET */
+module bb_lsu_checker
+  import bb_l1d_pkg::*;
+  import bb_lsu_pkg::*;
+(
+    // Only a few fields of the structs are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ports of the unit
+    input logic      lsu_core_req_ready_o,
+    input logic      lsu_core_rsp_valid_o,
+    input core_rsp_t lsu_core_rsp_o,
+    input logic      lsu_arr_tag_rd_s0_o,
+    input logic      lsu_arr_tag_wr_s0_o,
+    input logic      lsu_arr_bank_rd_valid_o,
+    input logic      lsu_arr_bank_wr_valid_o,
+    input logic      arr_lsu_bank_wr_ready_i,
+    input logic      lsu_arr_snp_burst_valid_s1_o,
+    input logic      arr_lsu_snp_burst_busy_i,
+    input logic      lsu_arr_state_wr_s2_o,
+    input logic      lsu_vb_alloc_valid_s2_o,
+    input logic      mshr_lsu_op_valid_i,
+    input logic      lsu_mshr_op_ready_o,
+    input logic      lsu_mshr_alloc_valid_s1_o,
+    input logic      lsu_mshr_merge_valid_s1_o,
+    input logic      lsu_mshr_rsp_ready_o,
+    input logic      snp_lsu_op_valid_i,
+    input logic      lsu_snp_op_ready_o,
+    input logic      lsu_snp_result_valid_s1_o,
+    input logic      pwr_lsu_port_close_i,
+    input logic      pwr_lsu_flush_valid_i,
+    input logic      lsu_pwr_flush_ready_o,
+    input logic      lsu_pwr_flush_done_s1_o,
+
+    // Pipeline state
+    input logic                                   s0_pred_read,
+    input logic                                   s0_follow,
+    input logic                                   core_fire,
+    input logic      [                       5:0] s0_grants,
+    input logic                                   s1_valid_q,
+    input pipe_op_t                               s1_op_q,
+    input logic                                   s1_wait,
+    input logic                                   s1_divert,
+    input logic                                   s1_rd,
+    input logic                                   s1_rsp,
+    input rsp_src_e                               s1_rsp_src,
+    input way_t                                   s1_hit_way,
+    input way_mask_t                              s1_hit_vec,
+    input logic                                   s1_load_hit,
+    input s2_ctl_t                                s1_ctl,
+    input logic                                   s2_rsp,
+    input logic                                   s3_rsp,
+    input logic                                   s1_wr,
+    input logic                                   wr_valid_q,
+    input logic                                   rq_head_valid,
+    input access_t                                rq_head,
+    input logic                                   rq_overflow,
+    input logic                                   rq_cancel_push,
+    input logic      [$clog2(REPLAY_DEPTH+1)-1:0] rq_count,
+    input logic                                   sb_write_valid,
+    input logic                                   sb_write_ready,
+    input logic                                   sb_drain_issue,
+    input logic                                   sb_drain_done,
+    input logic                                   sb_drain_cancel,
+    input logic                                   atomic_busy_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned COUNT_W = $clog2(REPLAY_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] RQ_FULL = COUNT_W'(REPLAY_DEPTH);
+
+  logic tag_read_q;
+
+  // Remember which S1 ops read their tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_read_q <= 1'b0;
+    end else begin
+      tag_read_q <= lsu_arr_tag_rd_s0_o && !s0_follow;
+    end
+  end
+
+  // Reset
+  a_no_rsp_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !lsu_core_rsp_valid_o);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !lsu_core_req_ready_o);
+
+  // Handshakes
+  a_snp_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_snp_op_ready_o |-> snp_lsu_op_valid_i);
+
+  a_mshr_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_mshr_op_ready_o |-> mshr_lsu_op_valid_i);
+
+  a_flush_ready_needs_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_pwr_flush_ready_o |-> pwr_lsu_flush_valid_i);
+
+  a_flush_done_follows_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_pwr_flush_ready_o |=> lsu_pwr_flush_done_s1_o);
+
+  a_snp_result_follows_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_snp_op_ready_o |=> lsu_snp_result_valid_s1_o);
+
+  a_one_s0_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s0_grants));
+
+  a_sb_write_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_write_valid |-> sb_write_ready);
+
+  a_sb_drain_resolves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sb_drain_issue |=> (sb_drain_done != sb_drain_cancel));
+
+  a_sb_drain_result_needs_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sb_drain_done || sb_drain_cancel) |-> $past(
+      sb_drain_issue
+  ));
+
+  a_alloc_or_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(lsu_mshr_alloc_valid_s1_o && lsu_mshr_merge_valid_s1_o));
+
+  a_vb_alloc_with_invalidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_vb_alloc_valid_s2_o |-> lsu_arr_state_wr_s2_o);
+
+  // Core port
+  a_port_closed_by_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atomic_busy_q |-> !lsu_core_req_ready_o);
+
+  a_port_closed_on_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      pwr_lsu_port_close_i
+  ) |-> !lsu_core_req_ready_o);
+
+  a_core_fire_owns_s0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_fire |-> (s0_grants == 6'b000001));
+
+  // Replay queue
+  a_rq_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rq_overflow);
+
+  a_rq_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_count <= RQ_FULL);
+
+  a_rq_closes_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_head_valid |-> !lsu_core_req_ready_o);
+
+  a_rq_full_closes_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rq_count == RQ_FULL) |-> !lsu_core_req_ready_o);
+
+  a_rq_divert_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_divert && !rq_cancel_push |=> rq_head_valid && (rq_head == $past(
+      s1_op_q.access
+  )));
+
+  a_rq_follow_is_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s0_follow |=> rq_count == RQ_FULL);
+
+  a_rq_cancel_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_cancel_push && s1_divert));
+
+  a_mshr_replay_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q && (s1_op_q.src == SRC_MSHR) && (s1_op_q.mop == MOP_REPLAY) |-> !s1_wait);
+
+  // Banks
+  a_one_bank_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_rd && s0_pred_read));
+
+  a_no_read_under_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (lsu_arr_snp_burst_valid_s1_o || arr_lsu_snp_burst_busy_i) |-> !lsu_arr_bank_rd_valid_o);
+
+  a_burst_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_arr_snp_burst_valid_s1_o |-> !lsu_arr_bank_wr_valid_o);
+
+  a_write_register_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (s1_wr || s3_rsp) |-> !wr_valid_q || (lsu_arr_bank_wr_valid_o && arr_lsu_bank_wr_ready_i));
+
+  a_one_write_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_wr && s3_rsp));
+
+  a_tag_read_or_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(lsu_arr_tag_rd_s0_o && lsu_arr_tag_wr_s0_o));
+
+  // Tags as seen by S1
+  a_one_way_per_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q && tag_read_q && (s1_op_q.src != SRC_FLUSH) |-> $onehot0(
+      s1_hit_vec
+  ));
+
+  // Way prediction
+  a_predicted_hit_uses_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_rsp && (s1_rsp_src == RSP_BANK) |-> s1_op_q.pred_read && (s1_op_q.pred_way == s1_hit_way));
+
+  // Responses
+  a_one_responder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({s1_rsp, s2_rsp, s3_rsp}));
+
+  a_mshr_rsp_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_mshr_rsp_ready_o == !(s1_rsp || s2_rsp || s3_rsp));
+
+  // Load latency: a hit answers in N+2 (predicted) or N+3 (phased)
+  a_core_load_hit_answers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q && (s1_op_q.src == SRC_CORE) && (s1_op_q.access.op == OP_LOAD) && s1_load_hit
+                   |-> s1_rsp || s1_ctl.rsp);
+
+  a_core_load_n2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q && (s1_op_q.src == SRC_CORE) && (s1_op_q.access.op == OP_LOAD) && s1_rsp
+                   |=> lsu_core_rsp_valid_o && (lsu_core_rsp_o.id == $past(
+      s1_op_q.access.id
+  )));
+
+  a_core_load_n3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q && (s1_op_q.src == SRC_CORE) && (s1_op_q.access.op == OP_LOAD) && s1_ctl.rsp
+                   |=> ##1 lsu_core_rsp_valid_o && (lsu_core_rsp_o.id == $past(
+      s1_op_q.access.id, 2
+  )));
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .lsu_core_req_ready_o(lsu_core_req_ready_o),
+    .lsu_core_rsp_valid_o(lsu_core_rsp_valid_o),
+    .lsu_core_rsp_o(lsu_core_rsp_o),
+    .lsu_arr_tag_rd_s0_o(lsu_arr_tag_rd_s0_o),
+    .lsu_arr_tag_wr_s0_o(lsu_arr_tag_wr_s0_o),
+    .lsu_arr_bank_rd_valid_o(lsu_arr_bank_rd_valid_o),
+    .lsu_arr_bank_wr_valid_o(lsu_arr_bank_wr_valid_o),
+    .arr_lsu_bank_wr_ready_i(arr_lsu_bank_wr_ready_i),
+    .lsu_arr_snp_burst_valid_s1_o(lsu_arr_snp_burst_valid_s1_o),
+    .arr_lsu_snp_burst_busy_i(arr_lsu_snp_burst_busy_i),
+    .lsu_arr_state_wr_s2_o(lsu_arr_state_wr_s2_o),
+    .lsu_vb_alloc_valid_s2_o(lsu_vb_alloc_valid_s2_o),
+    .mshr_lsu_op_valid_i(mshr_lsu_op_valid_i),
+    .lsu_mshr_op_ready_o(lsu_mshr_op_ready_o),
+    .lsu_mshr_alloc_valid_s1_o(lsu_mshr_alloc_valid_s1_o),
+    .lsu_mshr_merge_valid_s1_o(lsu_mshr_merge_valid_s1_o),
+    .lsu_mshr_rsp_ready_o(lsu_mshr_rsp_ready_o),
+    .snp_lsu_op_valid_i(snp_lsu_op_valid_i),
+    .lsu_snp_op_ready_o(lsu_snp_op_ready_o),
+    .lsu_snp_result_valid_s1_o(lsu_snp_result_valid_s1_o),
+    .pwr_lsu_port_close_i(pwr_lsu_port_close_i),
+    .pwr_lsu_flush_valid_i(pwr_lsu_flush_valid_i),
+    .lsu_pwr_flush_ready_o(lsu_pwr_flush_ready_o),
+    .lsu_pwr_flush_done_s1_o(lsu_pwr_flush_done_s1_o),
+    .s0_pred_read(s0_pred_read),
+    .s0_follow(s0_follow),
+    .core_fire(core_fire),
+    .s0_grants({flush_grant, sb_grant, rq_grant, mshr_grant, snp_grant, core_fire}),
+    .s1_valid_q(s1_valid_q),
+    .s1_op_q(s1_op_q),
+    .s1_wait(s1_wait),
+    .s1_divert(s1_divert),
+    .s1_rd(s1_rd),
+    .s1_rsp(s1_rsp),
+    .s1_rsp_src(s1_rsp_src),
+    .s1_hit_way(s1_hit_way),
+    .s1_hit_vec(u_s1.hit_vec),
+    .s1_load_hit(s1_load_hit),
+    .s1_ctl(s1_ctl),
+    .s2_rsp(s2_rsp),
+    .s3_rsp(s3_rsp),
+    .s1_wr(s1_wr),
+    .wr_valid_q(wr_valid_q),
+    .rq_head_valid(rq_head_valid),
+    .rq_head(rq_head),
+    .rq_overflow(rq_overflow),
+    .rq_cancel_push(rq_cancel_push),
+    .rq_count(u_replay_queue.count_q),
+    .sb_write_valid(sb_write_valid),
+    .sb_write_ready(sb_write_ready),
+    .sb_drain_issue(sb_drain_issue),
+    .sb_drain_done(sb_drain_done),
+    .sb_drain_cancel(sb_drain_cancel),
+    .atomic_busy_q(atomic_busy_q)
+);
