@@ -485,7 +485,7 @@ module bb_lsu
   assign lsu_arr_bank_rd_o = s1_rd ?
       '{way: s1_hit_way, row: s1_row} :
       '{way: pred_way, row: addr_row(s0_base.access.addr)};
-  assign lsu_arr_bank_rd_load_o = s1_rd ? (s1_access.op == OP_LOAD) : 1'b1;
+  assign lsu_arr_bank_rd_load_o = s1_rd ? (s1_access.op == OP_LOAD) : s0_pred_read;
 
   // S0 to S1
 

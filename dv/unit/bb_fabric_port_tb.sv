@@ -12,7 +12,7 @@ module bb_fabric_port_tb;
   localparam int unsigned WRITEBACK_FLITS = DWORDS + 1;
   localparam int unsigned CREDIT_MAX = (1 << CREDIT_W) - 1;
 
-  // DUT connections
+  // Connect the DUT
   logic       clk;
   logic       rst_n;
   logic       fab_home_link_up;
@@ -59,57 +59,57 @@ module bb_fabric_port_tb;
   errors_t    fab_pwr_errors;
 
   bb_fabric_port u_dut (
-    .clk_i                    (clk),
-    .rst_ni                   (rst_n),
-    .fab_home_link_up_o       (fab_home_link_up),
-    .home_fab_link_up_i       (home_fab_link_up),
-    .fab_home_req_valid_o     (fab_home_req_valid),
-    .fab_home_req_o           (fab_home_req),
-    .home_fab_req_credit_i    (home_fab_req_credit),
-    .home_fab_snp_valid_i     (home_fab_snp_valid),
-    .home_fab_snp_i           (home_fab_snp),
-    .fab_home_snp_credit_o    (fab_home_snp_credit),
-    .fab_home_srsp_valid_o    (fab_home_srsp_valid),
-    .fab_home_srsp_o          (fab_home_srsp),
-    .home_fab_srsp_credit_i   (home_fab_srsp_credit),
-    .home_fab_dat_valid_i     (home_fab_dat_valid),
-    .home_fab_dat_i           (home_fab_dat),
-    .fab_home_dat_credit_o    (fab_home_dat_credit),
-    .fab_home_ack_valid_o     (fab_home_ack_valid),
-    .fab_home_ack_o           (fab_home_ack),
-    .home_fab_ack_credit_i    (home_fab_ack_credit),
-    .mshr_fab_req_valid_i     (mshr_fab_req_valid),
-    .mshr_fab_req_i           (mshr_fab_req),
-    .fab_mshr_req_ready_o     (fab_mshr_req_ready),
-    .vb_fab_req_valid_i       (vb_fab_req_valid),
-    .vb_fab_req_i             (vb_fab_req),
-    .fab_vb_req_ready_o       (fab_vb_req_ready),
-    .pwr_fab_req_valid_i      (pwr_fab_req_valid),
-    .pwr_fab_req_i            (pwr_fab_req),
-    .fab_pwr_req_ready_o      (fab_pwr_req_ready),
-    .mshr_fab_ack_valid_i     (mshr_fab_ack_valid),
-    .mshr_fab_ack_i           (mshr_fab_ack),
-    .fab_mshr_ack_ready_o     (fab_mshr_ack_ready),
-    .fab_mshr_dat_valid_o     (fab_mshr_dat_valid),
-    .fab_vb_dat_valid_o       (fab_vb_dat_valid),
-    .fab_pwr_dat_valid_o      (fab_pwr_dat_valid),
-    .fab_unit_dat_o           (fab_unit_dat),
-    .fab_snp_valid_o          (fab_snp_valid),
-    .fab_snp_o                (fab_snp),
-    .snp_fab_credit_i         (snp_fab_credit),
-    .snp_fab_srsp_valid_i     (snp_fab_srsp_valid),
-    .snp_fab_srsp_i           (snp_fab_srsp),
-    .fab_snp_srsp_ready_o     (fab_snp_srsp_ready),
-    .fab_snp_srsp_credits_ok_o(fab_snp_srsp_credits_ok),
-    .fab_pwr_link_ready_o     (fab_pwr_link_ready),
-    .fab_pwr_errors_o         (fab_pwr_errors)
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .fab_home_link_up_o       (fab_home_link_up),
+      .home_fab_link_up_i       (home_fab_link_up),
+      .fab_home_req_valid_o     (fab_home_req_valid),
+      .fab_home_req_o           (fab_home_req),
+      .home_fab_req_credit_i    (home_fab_req_credit),
+      .home_fab_snp_valid_i     (home_fab_snp_valid),
+      .home_fab_snp_i           (home_fab_snp),
+      .fab_home_snp_credit_o    (fab_home_snp_credit),
+      .fab_home_srsp_valid_o    (fab_home_srsp_valid),
+      .fab_home_srsp_o          (fab_home_srsp),
+      .home_fab_srsp_credit_i   (home_fab_srsp_credit),
+      .home_fab_dat_valid_i     (home_fab_dat_valid),
+      .home_fab_dat_i           (home_fab_dat),
+      .fab_home_dat_credit_o    (fab_home_dat_credit),
+      .fab_home_ack_valid_o     (fab_home_ack_valid),
+      .fab_home_ack_o           (fab_home_ack),
+      .home_fab_ack_credit_i    (home_fab_ack_credit),
+      .mshr_fab_req_valid_i     (mshr_fab_req_valid),
+      .mshr_fab_req_i           (mshr_fab_req),
+      .fab_mshr_req_ready_o     (fab_mshr_req_ready),
+      .vb_fab_req_valid_i       (vb_fab_req_valid),
+      .vb_fab_req_i             (vb_fab_req),
+      .fab_vb_req_ready_o       (fab_vb_req_ready),
+      .pwr_fab_req_valid_i      (pwr_fab_req_valid),
+      .pwr_fab_req_i            (pwr_fab_req),
+      .fab_pwr_req_ready_o      (fab_pwr_req_ready),
+      .mshr_fab_ack_valid_i     (mshr_fab_ack_valid),
+      .mshr_fab_ack_i           (mshr_fab_ack),
+      .fab_mshr_ack_ready_o     (fab_mshr_ack_ready),
+      .fab_mshr_dat_valid_o     (fab_mshr_dat_valid),
+      .fab_vb_dat_valid_o       (fab_vb_dat_valid),
+      .fab_pwr_dat_valid_o      (fab_pwr_dat_valid),
+      .fab_unit_dat_o           (fab_unit_dat),
+      .fab_snp_valid_o          (fab_snp_valid),
+      .fab_snp_o                (fab_snp),
+      .snp_fab_credit_i         (snp_fab_credit),
+      .snp_fab_srsp_valid_i     (snp_fab_srsp_valid),
+      .snp_fab_srsp_i           (snp_fab_srsp),
+      .fab_snp_srsp_ready_o     (fab_snp_srsp_ready),
+      .fab_snp_srsp_credits_ok_o(fab_snp_srsp_credits_ok),
+      .fab_pwr_link_ready_o     (fab_pwr_link_ready),
+      .fab_pwr_errors_o         (fab_pwr_errors)
   );
 
-  // Clock
+  // Run the clock
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Random numbers from a fixed seed
+  // Draw random numbers from a fixed seed
   int unsigned rng_state = SEED;
 
   function automatic int unsigned rand_below(int unsigned limit);
@@ -128,90 +128,90 @@ module bb_fabric_port_tb;
   endfunction
 
   // Traffic knobs
-  int unsigned p_mshr;
-  int unsigned p_vb;
-  int unsigned p_vb_dirty;
-  int unsigned p_pwr;
-  int unsigned p_srsp;
-  int unsigned p_ack;
-  int unsigned p_dat;
-  int unsigned p_snp;
-  int unsigned p_home_return;
-  int unsigned home_req_initial;
-  int unsigned home_srsp_initial;
-  int unsigned home_ack_initial;
-  bit          home_link_level;
-  bit          home_manual;
-  bit          manual_req_credit;
-  bit          manual_srsp_credit;
-  bit          manual_ack_credit;
+  int unsigned                   p_mshr;
+  int unsigned                   p_vb;
+  int unsigned                   p_vb_dirty;
+  int unsigned                   p_pwr;
+  int unsigned                   p_srsp;
+  int unsigned                   p_ack;
+  int unsigned                   p_dat;
+  int unsigned                   p_snp;
+  int unsigned                   p_home_return;
+  int unsigned                   home_req_initial;
+  int unsigned                   home_srsp_initial;
+  int unsigned                   home_ack_initial;
+  bit                            home_link_level;
+  bit                            home_manual;
+  bit                            manual_req_credit;
+  bit                            manual_srsp_credit;
+  bit                            manual_ack_credit;
 
   // Results
-  int unsigned tests_passed;
-  int unsigned tests_failed;
-  int unsigned mismatches;
-  int unsigned cycle;
+  int unsigned                   tests_passed;
+  int unsigned                   tests_failed;
+  int unsigned                   mismatches;
+  int unsigned                   cycle;
 
   // Coverage of the corners
-  int unsigned cover_req_credit_with_flit;
-  int unsigned cover_srsp_credit_with_flit;
-  int unsigned cover_ack_credit_with_flit;
-  int unsigned cover_writeback;
-  int unsigned cover_writeback_blocked;
-  int unsigned cover_writeback_contended;
-  int unsigned cover_dat_unexpected;
-  int unsigned cover_dat_credit_with_initial;
-  int unsigned cover_rr_all_three;
+  int unsigned                   cover_req_credit_with_flit;
+  int unsigned                   cover_srsp_credit_with_flit;
+  int unsigned                   cover_ack_credit_with_flit;
+  int unsigned                   cover_writeback;
+  int unsigned                   cover_writeback_blocked;
+  int unsigned                   cover_writeback_contended;
+  int unsigned                   cover_dat_unexpected;
+  int unsigned                   cover_dat_credit_with_initial;
+  int unsigned                   cover_rr_all_three;
 
   // Reference model state
-  bit          m_link_up;
-  bit          m_link_ready;
-  int unsigned m_req_credits;
-  int unsigned m_srsp_credits;
-  int unsigned m_ack_credits;
-  int unsigned m_rr_last;
-  bit          m_lock;
-  int unsigned m_snp_initial;
-  int unsigned m_dat_initial;
-  bit          m_req_valid;
-  req_flit_t   m_req_flit;
-  bit          m_srsp_valid;
-  srsp_flit_t  m_srsp_flit;
-  bit          m_ack_valid;
-  ack_flit_t   m_ack_flit;
-  bit          m_snp_credit;
-  bit          m_dat_credit;
-  bit          m_dat_unexpected;
+  bit                            m_link_up;
+  bit                            m_link_ready;
+  int unsigned                   m_req_credits;
+  int unsigned                   m_srsp_credits;
+  int unsigned                   m_ack_credits;
+  int unsigned                   m_rr_last;
+  bit                            m_lock;
+  int unsigned                   m_snp_initial;
+  int unsigned                   m_dat_initial;
+  bit                            m_req_valid;
+  req_flit_t                     m_req_flit;
+  bit                            m_srsp_valid;
+  srsp_flit_t                    m_srsp_flit;
+  bit                            m_ack_valid;
+  ack_flit_t                     m_ack_flit;
+  bit                            m_snp_credit;
+  bit                            m_dat_credit;
+  bit                            m_dat_unexpected;
   bit          [REQ_SOURCES-1:0] m_grant;
 
   // Home state
-  int unsigned home_req_owed;
-  int unsigned home_srsp_owed;
-  int unsigned home_ack_owed;
-  int          home_req_held;
-  int          home_srsp_held;
-  int          home_ack_held;
-  int unsigned home_dat_credits;
-  int unsigned home_snp_credits;
-  int unsigned home_dat_in_flight;
-  int unsigned home_snp_in_flight;
-  bit          home_saw_link;
-  int unsigned home_writeback_beat;
-  bit          home_writeback_active;
-  txn_id_t     home_writeback_txn;
+  int unsigned                   home_req_owed;
+  int unsigned                   home_srsp_owed;
+  int unsigned                   home_ack_owed;
+  int                            home_req_held;
+  int                            home_srsp_held;
+  int                            home_ack_held;
+  int unsigned                   home_dat_credits;
+  int unsigned                   home_snp_credits;
+  int unsigned                   home_dat_in_flight;
+  int unsigned                   home_snp_in_flight;
+  bit                            home_saw_link;
+  int unsigned                   home_writeback_beat;
+  bit                            home_writeback_active;
+  txn_id_t                       home_writeback_txn;
 
   // Source state
-  bit          mshr_accepted;
-  bit          pwr_accepted;
-  bit          vb_accepted;
-  bit          srsp_accepted;
-  bit          ack_accepted;
-  bit          snoop_seen;
-  int unsigned vb_flit_index;
-  bit          vb_dirty;
-  txn_id_t     vb_txn;
-  paddr_t      vb_addr;
-  int unsigned snp_return_delay[$];
+  bit                            mshr_accepted;
+  bit                            pwr_accepted;
+  bit                            vb_accepted;
+  bit                            srsp_accepted;
+  bit                            ack_accepted;
+  bit                            snoop_seen;
+  int unsigned                   vb_flit_index;
+  bit                            vb_dirty;
+  txn_id_t                       vb_txn;
+  paddr_t                        vb_addr;
+  int unsigned                   snp_return_delay              [$];
 
   task automatic fail(string what);
     mismatches++;
@@ -280,6 +280,7 @@ module bb_fabric_port_tb;
 
   // Check the registered outputs against the model
   task automatic check_registered();
+    errors_t expected_errors;
     if (fab_home_link_up !== m_link_up) fail("link up");
     if (fab_pwr_link_ready !== m_link_ready) fail("link ready");
     if (fab_home_req_valid !== m_req_valid) fail("REQ valid");
@@ -290,13 +291,12 @@ module bb_fabric_port_tb;
     if (m_ack_valid && (fab_home_ack !== m_ack_flit)) fail("ACK flit");
     if (fab_home_snp_credit !== m_snp_credit) fail("SNP credit return");
     if (fab_home_dat_credit !== m_dat_credit) fail("DAT credit return");
-    if (fab_pwr_errors.dat_unexpected !== m_dat_unexpected) fail("dat_unexpected");
-    if ((fab_pwr_errors & ~errors_t'({$bits(errors_t) {1'b0}} | 5'b00100)) !== '0) begin
-      fail("error other than dat_unexpected");
-    end
+    expected_errors = '0;
+    expected_errors.dat_unexpected = m_dat_unexpected;
+    if (fab_pwr_errors !== expected_errors) fail("error pulses");
   endtask
 
-  // Home side: take the output flits and check them against the credits given
+  // Take the output flits at the home and check them against its credits
   task automatic home_receive();
     if (fab_home_req_valid) begin
       home_req_held--;
@@ -340,7 +340,7 @@ module bb_fabric_port_tb;
     end
   endtask
 
-  // Home side: drive link, credits, SNP and DAT for this cycle
+  // Drive the home link, credits, SNP and DAT for this cycle
   task automatic home_drive();
     home_fab_link_up = home_link_level;
     home_fab_req_credit = 1'b0;
@@ -354,15 +354,15 @@ module bb_fabric_port_tb;
       home_dat_in_flight = DAT_CREDITS;
       home_snp_in_flight = SNP_CREDITS;
       if (!home_manual) begin
-        home_req_owed = home_req_initial;
+        home_req_owed  = home_req_initial;
         home_srsp_owed = home_srsp_initial;
-        home_ack_owed = home_ack_initial;
+        home_ack_owed  = home_ack_initial;
       end
     end
     if (home_manual) begin
-      home_fab_req_credit = manual_req_credit;
+      home_fab_req_credit  = manual_req_credit;
       home_fab_srsp_credit = manual_srsp_credit;
-      home_fab_ack_credit = manual_ack_credit;
+      home_fab_ack_credit  = manual_ack_credit;
     end else begin
       if ((home_req_owed != 0) && chance(p_home_return)) begin
         home_fab_req_credit = 1'b1;
@@ -382,25 +382,25 @@ module bb_fabric_port_tb;
     home_ack_held += int'(home_fab_ack_credit);
     if ((home_dat_credits != 0) && chance(p_dat)) begin
       home_fab_dat_valid = 1'b1;
-      home_fab_dat.msg = dat_msg_e'(rand_below(6));
-      home_fab_dat.txn = txn_id_t'(rand_below(16));
-      home_fab_dat.beat = dword_t'(rand_below(8));
+      home_fab_dat.msg   = dat_msg_e'(rand_below(6));
+      home_fab_dat.txn   = txn_id_t'(rand_below(16));
+      home_fab_dat.beat  = dword_t'(rand_below(8));
       home_fab_dat.state = moesi_e'(rand_below(5));
-      home_fab_dat.err = chance(5);
-      home_fab_dat.data = rand_word();
+      home_fab_dat.err   = chance(5);
+      home_fab_dat.data  = rand_word();
       home_dat_credits--;
       home_dat_in_flight++;
     end
     if ((home_snp_credits != 0) && chance(p_snp)) begin
       home_fab_snp_valid = 1'b1;
-      home_fab_snp.msg = snp_msg_e'(rand_below(2));
-      home_fab_snp.line = line_addr_t'({rand_below(32'hffff_ffff), rand_below(4)});
+      home_fab_snp.msg   = snp_msg_e'(rand_below(2));
+      home_fab_snp.line  = line_addr_t'({rand_below(32'hffff_ffff), rand_below(4)});
       home_snp_credits--;
       home_snp_in_flight++;
     end
   endtask
 
-  // Units: present new flits, holding each until accepted
+  // Present new unit flits, holding each until accepted
   task automatic units_drive();
     if (!mshr_fab_req_valid && chance(p_mshr)) begin
       mshr_fab_req_valid = 1'b1;
@@ -436,16 +436,16 @@ module bb_fabric_port_tb;
     end
     if (!snp_fab_srsp_valid && chance(p_srsp)) begin
       snp_fab_srsp_valid = 1'b1;
-      snp_fab_srsp.msg = srsp_msg_e'(rand_below(4));
-      snp_fab_srsp.line = line_addr_t'({rand_below(32'hffff_ffff), rand_below(4)});
-      snp_fab_srsp.beat = dword_t'(rand_below(8));
-      snp_fab_srsp.last = chance(50);
-      snp_fab_srsp.data = rand_word();
+      snp_fab_srsp.msg   = srsp_msg_e'(rand_below(4));
+      snp_fab_srsp.line  = line_addr_t'({rand_below(32'hffff_ffff), rand_below(4)});
+      snp_fab_srsp.beat  = dword_t'(rand_below(8));
+      snp_fab_srsp.last  = chance(50);
+      snp_fab_srsp.data  = rand_word();
     end
     if (!mshr_fab_ack_valid && chance(p_ack)) begin
       mshr_fab_ack_valid = 1'b1;
-      mshr_fab_ack.txn = txn_id_t'(rand_below(MSHRS));
-      mshr_fab_ack.line = line_addr_t'({rand_below(32'hffff_ffff), rand_below(4)});
+      mshr_fab_ack.txn   = txn_id_t'(rand_below(MSHRS));
+      mshr_fab_ack.line  = line_addr_t'({rand_below(32'hffff_ffff), rand_below(4)});
     end
     snp_fab_credit = 1'b0;
     if ((snp_return_delay.size() != 0) && (snp_return_delay[0] == 0)) begin
@@ -457,20 +457,20 @@ module bb_fabric_port_tb;
     end
   endtask
 
-  // Model: the combinational outputs of this cycle, then the next state
+  // Model the combinational outputs of this cycle, then the next state
   task automatic model_cycle();
-    bit [REQ_SOURCES-1:0] valid;
-    bit [REQ_SOURCES-1:0] eligible;
-    bit                   writeback_start;
-    bit                   both_up;
-    bit                   dat_in;
-    bit                   to_mshr;
-    bit                   to_vb;
-    bit                   to_pwr;
-    bit                   srsp_accept;
-    bit                   ack_accept;
-    logic [1:0]           source;
-    req_flit_t            flits[REQ_SOURCES];
+    bit        [REQ_SOURCES-1:0] valid;
+    bit        [REQ_SOURCES-1:0] eligible;
+    bit                          writeback_start;
+    bit                          both_up;
+    bit                          dat_in;
+    bit                          to_mshr;
+    bit                          to_vb;
+    bit                          to_pwr;
+    bit                          srsp_accept;
+    bit                          ack_accept;
+    logic      [            1:0] source;
+    req_flit_t                   flits           [REQ_SOURCES];
 
     valid = {pwr_fab_req_valid, vb_fab_req_valid, mshr_fab_req_valid};
     flits[SOURCE_MSHR] = mshr_fab_req;
@@ -478,7 +478,7 @@ module bb_fabric_port_tb;
     flits[SOURCE_PWR] = pwr_fab_req;
     writeback_start = (vb_fab_req.msg == REQ_WRITEBACK_DIRTY) && !vb_fab_req.data_flit;
 
-    // Eligibility and round robin
+    // Qualify the sources and grant round robin
     eligible = '0;
     for (int unsigned s = 0; s < REQ_SOURCES; s++) begin
       int unsigned need;
@@ -518,9 +518,9 @@ module bb_fabric_port_tb;
     if (fab_snp_valid !== (home_fab_snp_valid && m_link_up)) fail("SNP valid");
     if (home_fab_snp_valid && (fab_snp !== home_fab_snp)) fail("SNP flit");
 
-    // Coverage of credits meeting flits
+    // Count credits meeting flits
     srsp_accept = snp_fab_srsp_valid && (m_srsp_credits != 0);
-    ack_accept = mshr_fab_ack_valid && (m_ack_credits != 0);
+    ack_accept  = mshr_fab_ack_valid && (m_ack_credits != 0);
     if (home_fab_req_credit && (m_grant != '0)) cover_req_credit_with_flit++;
     if (home_fab_srsp_credit && srsp_accept) cover_srsp_credit_with_flit++;
     if (home_fab_ack_credit && ack_accept) cover_ack_credit_with_flit++;
@@ -528,12 +528,12 @@ module bb_fabric_port_tb;
     both_up = m_link_up && home_fab_link_up;
     if (both_up && dat_in && (m_dat_initial != 0)) cover_dat_credit_with_initial++;
 
-    // Next state: outputs
+    // Compute the registered outputs
     m_req_valid = m_grant != '0;
     for (int unsigned s = 0; s < REQ_SOURCES; s++) begin
       if (m_grant[s]) begin
         m_req_flit = flits[s];
-        m_rr_last = s;
+        m_rr_last  = s;
       end
     end
     if (m_grant[SOURCE_VB]) m_lock = !vb_fab_req.last;
@@ -543,22 +543,22 @@ module bb_fabric_port_tb;
     if (ack_accept) m_ack_flit = mshr_fab_ack;
     m_dat_unexpected = dat_in && !to_mshr && !to_vb && !to_pwr;
 
-    // Next state: credit counters
+    // Update the credit counters
     if (!home_fab_link_up) begin
-      m_req_credits = 0;
+      m_req_credits  = 0;
       m_srsp_credits = 0;
-      m_ack_credits = 0;
+      m_ack_credits  = 0;
     end else begin
-      m_req_credits = m_req_credits + int'(home_fab_req_credit) - int'(m_grant != '0);
+      m_req_credits  = m_req_credits + int'(home_fab_req_credit) - int'(m_grant != '0);
       m_srsp_credits = m_srsp_credits + int'(home_fab_srsp_credit) - int'(srsp_accept);
-      m_ack_credits = m_ack_credits + int'(home_fab_ack_credit) - int'(ack_accept);
+      m_ack_credits  = m_ack_credits + int'(home_fab_ack_credit) - int'(ack_accept);
       if ((m_req_credits > CREDIT_MAX) || (m_srsp_credits > CREDIT_MAX)
           || (m_ack_credits > CREDIT_MAX)) begin
         fail("testbench home gave too many credits");
       end
     end
 
-    // Next state: credit returns
+    // Update the credit returns
     m_dat_credit = both_up && (dat_in || (m_dat_initial != 0));
     m_snp_credit = both_up && (snp_fab_credit || (m_snp_initial != 0));
     if (!both_up) begin
@@ -580,7 +580,7 @@ module bb_fabric_port_tb;
     snoop_seen = fab_snp_valid;
   endtask
 
-  // Units see the handshakes of the last cycle
+  // Show the units the handshakes of the last cycle
   task automatic units_update();
     if (mshr_accepted) mshr_fab_req_valid = 1'b0;
     if (pwr_accepted) pwr_fab_req_valid = 1'b0;
@@ -609,7 +609,7 @@ module bb_fabric_port_tb;
     if (fab_home_snp_credit) home_snp_credits++;
   endtask
 
-  // One clock cycle
+  // Advance one clock cycle
   task automatic step();
     @(posedge clk);
     #1;
@@ -624,7 +624,7 @@ module bb_fabric_port_tb;
     repeat (cycles) step();
   endtask
 
-  // Reset the DUT and every model; the home drops its link with it
+  // Reset the DUT and every model, dropping the home link too
   task automatic reset_all(int unsigned hold);
     rst_n = 1'b0;
     home_link_level = 1'b0;
@@ -687,7 +687,7 @@ module bb_fabric_port_tb;
     mismatches = 0;
   endtask
 
-  // The home holds exactly its initial SNP and DAT credits once idle
+  // Check that the idle home holds its initial SNP and DAT credits
   function automatic bit initial_credits_settled();
     return (home_dat_credits == DAT_CREDITS) && (home_snp_credits == SNP_CREDITS)
         && (home_dat_in_flight == 0) && (home_snp_in_flight == 0);
@@ -706,7 +706,7 @@ module bb_fabric_port_tb;
     clear_state();
     $display("bb_fabric_port_tb seed 0x%08h", SEED);
 
-    // Link up with the home already up during reset
+    // Bring the link up with the home already up
     $display("test link_home_first");
     reset_all(4);
     home_link_level = 1'b1;
@@ -720,7 +720,7 @@ module bb_fabric_port_tb;
     drain();
     finish_test("link_home_first", condition);
 
-    // Link up with the home several cycles after this end
+    // Bring the home up several cycles after this end
     $display("test link_home_later");
     default_knobs();
     reset_all(3);
@@ -740,7 +740,7 @@ module bb_fabric_port_tb;
     drain();
     finish_test("link_home_later", condition);
 
-    // Credits arrive in the same cycle as a flit leaves
+    // Send credits in the same cycle as flits leave
     $display("test credit_with_flit");
     default_knobs();
     reset_all(2);
@@ -756,9 +756,9 @@ module bb_fabric_port_tb;
     p_ack = 100;
     step();
     step();
-    manual_req_credit = 1'b0;
+    manual_req_credit  = 1'b0;
     manual_srsp_credit = 1'b0;
-    manual_ack_credit = 1'b0;
+    manual_ack_credit  = 1'b0;
     run(4);
     cover_req_credit_with_flit = 0;
     cover_srsp_credit_with_flit = 0;
@@ -772,7 +772,7 @@ module bb_fabric_port_tb;
     drain();
     finish_test("credit_with_flit", condition);
 
-    // WriteBackDirty waits for 9 credits and then keeps REQ
+    // Hold a WriteBackDirty for 9 credits, then keep REQ for it
     $display("test writeback_whole");
     default_knobs();
     reset_all(2);
@@ -811,7 +811,7 @@ module bb_fabric_port_tb;
     drain();
     finish_test("writeback_whole", condition);
 
-    // DAT routing over every transaction ID
+    // Route DAT over every transaction ID
     $display("test dat_routing");
     default_knobs();
     reset_all(2);
@@ -846,7 +846,7 @@ module bb_fabric_port_tb;
     drain();
     finish_test("reset_mid_traffic", initial_credits_settled());
 
-    // Random traffic
+    // Run random traffic
     $display("test random (%0d cycles)", RANDOM_CYCLES);
     default_knobs();
     reset_all(2);
