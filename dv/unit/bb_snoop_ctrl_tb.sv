@@ -6,8 +6,8 @@
 module bb_snoop_ctrl_tb
   import bb_l1d_pkg::*;
 #(
-  parameter bit SNOOP_FILTER_EN = 1'b1,
-  parameter int unsigned RANDOM_SNOOPS = 3000
+    parameter bit SNOOP_FILTER_EN = 1'b1,
+    parameter int unsigned RANDOM_SNOOPS = 3000
 );
 
   import "DPI-C" function void exit(input int status);
@@ -28,87 +28,87 @@ module bb_snoop_ctrl_tb
   } kind_e;
 
   // DUT connections
-  logic          clk;
-  logic          rst_n;
-  logic          fab_snp_valid;
-  snp_flit_t     fab_snp;
-  logic          snp_fab_credit;
-  logic          snp_fab_srsp_valid;
-  srsp_flit_t    snp_fab_srsp;
-  logic          fab_snp_srsp_ready;
-  logic          fab_snp_srsp_credits_ok;
-  logic          snp_lsu_op_valid;
-  snoop_op_t     snp_lsu_op;
-  logic          lsu_snp_op_ready;
-  logic          lsu_snp_result_valid_s1;
-  snoop_result_t lsu_snp_result_s1;
-  logic          lsu_snp_dtag_wr_valid;
-  dtag_wr_t      lsu_snp_dtag_wr;
-  set_t          snp_arr_state_set;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     fab_snp_valid;
+  snp_flit_t                fab_snp;
+  logic                     snp_fab_credit;
+  logic                     snp_fab_srsp_valid;
+  srsp_flit_t               snp_fab_srsp;
+  logic                     fab_snp_srsp_ready;
+  logic                     fab_snp_srsp_credits_ok;
+  logic                     snp_lsu_op_valid;
+  snoop_op_t                snp_lsu_op;
+  logic                     lsu_snp_op_ready;
+  logic                     lsu_snp_result_valid_s1;
+  snoop_result_t            lsu_snp_result_s1;
+  logic                     lsu_snp_dtag_wr_valid;
+  dtag_wr_t                 lsu_snp_dtag_wr;
+  set_t                     snp_arr_state_set;
   moesi_e        [WAYS-1:0] arr_snp_state;
-  logic          arr_snp_beat_valid;
-  burst_beat_t   arr_snp_beat;
-  line_addr_t    snp_vb_lookup_line;
-  vb_lookup_t    vb_snp_lookup;
-  logic          snp_vb_lock_valid;
-  vb_id_t        snp_vb_lock_id;
-  dword_t        snp_vb_rd_beat;
-  data_t         vb_snp_rd_data;
-  logic          pwr_snp_detached;
-  logic          snp_pwr_idle;
-  events_t       snp_pwr_events;
-  errors_t       snp_pwr_errors;
+  logic                     arr_snp_beat_valid;
+  burst_beat_t              arr_snp_beat;
+  line_addr_t               snp_vb_lookup_line;
+  vb_lookup_t               vb_snp_lookup;
+  logic                     snp_vb_lock_valid;
+  vb_id_t                   snp_vb_lock_id;
+  dword_t                   snp_vb_rd_beat;
+  data_t                    vb_snp_rd_data;
+  logic                     pwr_snp_detached;
+  logic                     snp_pwr_idle;
+  events_t                  snp_pwr_events;
+  errors_t                  snp_pwr_errors;
 
   bb_snoop_ctrl #(
-    .SNOOP_FILTER_EN(SNOOP_FILTER_EN)
+      .SNOOP_FILTER_EN(SNOOP_FILTER_EN)
   ) u_dut (
-    .clk_i                    (clk),
-    .rst_ni                   (rst_n),
-    .fab_snp_valid_i          (fab_snp_valid),
-    .fab_snp_i                (fab_snp),
-    .snp_fab_credit_o         (snp_fab_credit),
-    .snp_fab_srsp_valid_o     (snp_fab_srsp_valid),
-    .snp_fab_srsp_o           (snp_fab_srsp),
-    .fab_snp_srsp_ready_i     (fab_snp_srsp_ready),
-    .fab_snp_srsp_credits_ok_i(fab_snp_srsp_credits_ok),
-    .snp_lsu_op_valid_o       (snp_lsu_op_valid),
-    .snp_lsu_op_o             (snp_lsu_op),
-    .lsu_snp_op_ready_i       (lsu_snp_op_ready),
-    .lsu_snp_result_valid_s1_i(lsu_snp_result_valid_s1),
-    .lsu_snp_result_s1_i      (lsu_snp_result_s1),
-    .lsu_snp_dtag_wr_valid_i  (lsu_snp_dtag_wr_valid),
-    .lsu_snp_dtag_wr_i        (lsu_snp_dtag_wr),
-    .snp_arr_state_set_o      (snp_arr_state_set),
-    .arr_snp_state_i          (arr_snp_state),
-    .arr_snp_beat_valid_i     (arr_snp_beat_valid),
-    .arr_snp_beat_i           (arr_snp_beat),
-    .snp_vb_lookup_line_o     (snp_vb_lookup_line),
-    .vb_snp_lookup_i          (vb_snp_lookup),
-    .snp_vb_lock_valid_o      (snp_vb_lock_valid),
-    .snp_vb_lock_id_o         (snp_vb_lock_id),
-    .snp_vb_rd_beat_o         (snp_vb_rd_beat),
-    .vb_snp_rd_data_i         (vb_snp_rd_data),
-    .pwr_snp_detached_i       (pwr_snp_detached),
-    .snp_pwr_idle_o           (snp_pwr_idle),
-    .snp_pwr_events_o         (snp_pwr_events),
-    .snp_pwr_errors_o         (snp_pwr_errors)
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .fab_snp_valid_i          (fab_snp_valid),
+      .fab_snp_i                (fab_snp),
+      .snp_fab_credit_o         (snp_fab_credit),
+      .snp_fab_srsp_valid_o     (snp_fab_srsp_valid),
+      .snp_fab_srsp_o           (snp_fab_srsp),
+      .fab_snp_srsp_ready_i     (fab_snp_srsp_ready),
+      .fab_snp_srsp_credits_ok_i(fab_snp_srsp_credits_ok),
+      .snp_lsu_op_valid_o       (snp_lsu_op_valid),
+      .snp_lsu_op_o             (snp_lsu_op),
+      .lsu_snp_op_ready_i       (lsu_snp_op_ready),
+      .lsu_snp_result_valid_s1_i(lsu_snp_result_valid_s1),
+      .lsu_snp_result_s1_i      (lsu_snp_result_s1),
+      .lsu_snp_dtag_wr_valid_i  (lsu_snp_dtag_wr_valid),
+      .lsu_snp_dtag_wr_i        (lsu_snp_dtag_wr),
+      .snp_arr_state_set_o      (snp_arr_state_set),
+      .arr_snp_state_i          (arr_snp_state),
+      .arr_snp_beat_valid_i     (arr_snp_beat_valid),
+      .arr_snp_beat_i           (arr_snp_beat),
+      .snp_vb_lookup_line_o     (snp_vb_lookup_line),
+      .vb_snp_lookup_i          (vb_snp_lookup),
+      .snp_vb_lock_valid_o      (snp_vb_lock_valid),
+      .snp_vb_lock_id_o         (snp_vb_lock_id),
+      .snp_vb_rd_beat_o         (snp_vb_rd_beat),
+      .vb_snp_rd_data_i         (vb_snp_rd_data),
+      .pwr_snp_detached_i       (pwr_snp_detached),
+      .snp_pwr_idle_o           (snp_pwr_idle),
+      .snp_pwr_events_o         (snp_pwr_events),
+      .snp_pwr_errors_o         (snp_pwr_errors)
   );
 
   // Array and victim buffer model
-  moesi_e     state_model[SETS][WAYS];
-  tag_t       tag_model[SETS][WAYS];
-  data_t      bank_model[SETS][WAYS][DWORDS];
-  logic       vb_valid[VB_ENTRIES];
-  line_addr_t vb_line[VB_ENTRIES];
-  logic       vb_dirty[VB_ENTRIES];
-  logic       vb_ready[VB_ENTRIES];
-  way_t       vb_way[VB_ENTRIES];
-  data_t      vb_data[VB_ENTRIES][DWORDS];
-  logic       vb_free_request[VB_ENTRIES];
+  moesi_e      state_model        [      SETS] [  WAYS];
+  tag_t        tag_model          [      SETS] [  WAYS];
+  data_t       bank_model         [      SETS] [  WAYS] [DWORDS];
+  logic        vb_valid           [VB_ENTRIES];
+  line_addr_t  vb_line            [VB_ENTRIES];
+  logic        vb_dirty           [VB_ENTRIES];
+  logic        vb_ready           [VB_ENTRIES];
+  way_t        vb_way             [VB_ENTRIES];
+  data_t       vb_data            [VB_ENTRIES] [DWORDS];
+  logic        vb_free_request    [VB_ENTRIES];
 
   // Fabric and pipeline stand-ins
   int unsigned srsp_credits;
-  int unsigned credit_due[$];
+  int unsigned credit_due         [         $];
   int unsigned credit_delay_min;
   int unsigned credit_delay_max;
   int unsigned op_ready_percent;
@@ -137,7 +137,7 @@ module bb_snoop_ctrl_tb
   line_addr_t  expect_line;
   srsp_msg_e   expect_msg;
   logic        expect_data;
-  data_t       expect_beats[DWORDS];
+  data_t       expect_beats       [    DWORDS];
   moesi_e      expect_state;
   int          expect_way;
   int          expect_vb;
@@ -154,6 +154,10 @@ module bb_snoop_ctrl_tb
   int unsigned seen_data;
   int unsigned seen_detached;
   int unsigned max_miss_latency;
+  int unsigned kind_count         [         6];
+  int unsigned source_count       [         3];
+  int unsigned write_count;
+  int unsigned wait_count;
   int unsigned max_data_latency;
 
   initial begin
@@ -225,8 +229,9 @@ module bb_snoop_ctrl_tb
   // A way waiting for its victim copy is reserved and takes no install
   function automatic logic way_reserved(set_t set, way_t way);
     for (int entry = 0; entry < VB_ENTRIES; entry++) begin
-      if (vb_valid[entry] && !vb_ready[entry] && (line_set(vb_line[entry]) == set)
-          && (vb_way[entry] == way)) begin
+      if (vb_valid[entry] && !vb_ready[entry] && (line_set(
+              vb_line[entry]
+          ) == set) && (vb_way[entry] == way)) begin
         return 1'b1;
       end
     end
@@ -321,9 +326,9 @@ module bb_snoop_ctrl_tb
         expect_beats[beat] = vb_data[entry][beat];
       end
     end else begin
-      expect_kind = (line_tag(line) == tag_model[set][0] || line_tag(line) == tag_model[set][1]
-                  || line_tag(line) == tag_model[set][2] || line_tag(line) == tag_model[set][3])
-                  ? KIND_STALE : KIND_MISS;
+      expect_kind = (line_tag(line) == tag_model[set][0] || line_tag(line) == tag_model[set][1] ||
+                     line_tag(line) == tag_model[set][2] || line_tag(line) == tag_model[set][3]) ?
+          KIND_STALE : KIND_MISS;
     end
   endfunction
 
@@ -337,13 +342,13 @@ module bb_snoop_ctrl_tb
     way_t          burst_start_way;
 
     @(negedge clk);
-    fire = snp_fab_srsp_valid && fab_snp_srsp_ready;
+    fire  = snp_fab_srsp_valid && fab_snp_srsp_ready;
     grant = snp_lsu_op_valid && lsu_snp_op_ready;
 
     // Count events and errors
-    seen_snoop    += int'(snp_pwr_events.snoop);
+    seen_snoop += int'(snp_pwr_events.snoop);
     seen_filtered += int'(snp_pwr_events.snoop_filtered);
-    seen_data     += int'(snp_pwr_events.snoop_data);
+    seen_data += int'(snp_pwr_events.snoop_data);
     seen_detached += int'(snp_pwr_errors.snoop_detached);
 
     // Count stalls that stretch the latency
@@ -359,12 +364,15 @@ module bb_snoop_ctrl_tb
       check(snoop_open, "response belongs to an open snoop");
       check(snp_fab_srsp.line == expect_line, "response line");
       check(snp_fab_srsp.msg == expect_msg, $sformatf(
-            "response msg %s, expected %s (kind %s)", snp_fab_srsp.msg.name(), expect_msg.name(),
-            expect_kind.name()));
+            "response msg %s, expected %s (kind %s)",
+            snp_fab_srsp.msg.name(),
+            expect_msg.name(),
+            expect_kind.name()
+            ));
       if (expect_data) begin
         check(snp_fab_srsp.beat == dword_t'(flit_count), "data beat in order");
         check(snp_fab_srsp.last == (flit_count == DWORDS - 1), "last on beat 7");
-        check(snp_fab_srsp.data == expect_beats[flit_count % DWORDS], $sformatf(
+        check(snp_fab_srsp.data == expect_beats[flit_count%DWORDS], $sformatf(
               "data of beat %0d", flit_count));
         if ((flit_count == 0) && (expect_kind == KIND_VB_READY) && free_during_stream) begin
           vb_free_request[expect_vb] = 1'b1;
@@ -376,9 +384,8 @@ module bb_snoop_ctrl_tb
         check(snp_vb_lock_id == vb_id_t'(expect_vb), "lock names the streamed entry");
       end
       flit_count++;
-      srsp_credits--;
-      credit_due.push_back(cycle + credit_delay_min
-                           + ($urandom() % (credit_delay_max - credit_delay_min + 1)));
+      credit_due.push_back(
+          cycle + credit_delay_min + ($urandom() % (credit_delay_max - credit_delay_min + 1)));
     end
 
     // Check the SNP credit and the latency at the last flit
@@ -406,6 +413,7 @@ module bb_snoop_ctrl_tb
         end
       end
       check(latency <= bound, $sformatf("latency %0d within %0d", latency, bound));
+      wait_count += int'(stall_cycles > 0);
       if (expect_kind == KIND_HIT) begin
         check(state_model[line_set(expect_line)][expect_way] == expect_state, "line state after");
       end
@@ -427,7 +435,10 @@ module bb_snoop_ctrl_tb
     #1;
     cycle++;
 
-    // Return SRSP credits
+    // Take the credit of the flit sent and return SRSP credits
+    if (fire) begin
+      srsp_credits--;
+    end
     while (credit_due.size() > 0 && credit_due[0] <= cycle) begin
       void'(credit_due.pop_front());
       srsp_credits++;
@@ -447,8 +458,8 @@ module bb_snoop_ctrl_tb
     // Drive the burst beat read in the previous cycle
     if (burst_left > 0) begin
       arr_snp_beat_valid = 1'b1;
-      arr_snp_beat.beat = burst_beat;
-      arr_snp_beat.data = bank_model[burst_set][burst_way][burst_beat];
+      arr_snp_beat.beat  = burst_beat;
+      arr_snp_beat.data  = bank_model[burst_set][burst_way][burst_beat];
       burst_beat++;
       burst_left--;
     end else begin
@@ -461,6 +472,7 @@ module bb_snoop_ctrl_tb
     burst_start_way = '0;
     if (grant) begin
       pipeline_result(granted_op, result_value, burst_start, burst_start_way);
+      source_count[result_value.data_src]++;
     end
     lsu_snp_result_valid_s1 = grant;
     lsu_snp_result_s1 = result_value;
@@ -511,7 +523,11 @@ module bb_snoop_ctrl_tb
     line_addr_t line;
     do begin
       line = make_line(tag_t'({$urandom(), $urandom()}), set);
-    end while (array_find(line) >= 0 || vb_find(line) >= 0);
+    end while (array_find(
+        line
+    ) >= 0 || vb_find(
+        line
+    ) >= 0);
     return line;
   endfunction
 
@@ -542,15 +558,15 @@ module bb_snoop_ctrl_tb
     int unsigned guard;
 
     reference(msg, line, pwr_snp_detached);
-    arrival_write = with_write;
-    expect_exact = exact;
+    arrival_write  = with_write;
+    expect_exact   = exact;
     expect_latency = 0;
     if (expect_kind inside {KIND_MISS, KIND_STALE}) begin
       expect_latency = MISS_NOMINAL + int'(with_write && SNOOP_FILTER_EN);
       count_filtered += int'(SNOOP_FILTER_EN);
     end else if (expect_kind == KIND_HIT && expect_data) begin
       expect_latency = DATA_NOMINAL + int'(with_write && SNOOP_FILTER_EN);
-      expect_exact = exact && SNOOP_FILTER_EN;
+      expect_exact   = exact && SNOOP_FILTER_EN;
     end else begin
       expect_exact = 1'b0;
     end
@@ -561,6 +577,8 @@ module bb_snoop_ctrl_tb
       count_data++;
     end
     count_snoop++;
+    kind_count[expect_kind]++;
+    write_count += int'(with_write);
 
     // Pick an install in the arrival cycle that leaves the snooped line alone
     if (with_write) begin
@@ -574,15 +592,15 @@ module bb_snoop_ctrl_tb
         install(fresh_line(set), ST_E, way);
       end else begin
         next_dtag_valid = 1'b1;
-        next_dtag.set = set;
-        next_dtag.way = '0;
-        next_dtag.tag = tag_model[set][0];
+        next_dtag.set   = set;
+        next_dtag.way   = '0;
+        next_dtag.tag   = tag_model[set][0];
       end
     end
 
     next_snp_valid = 1'b1;
-    next_snp.msg = msg;
-    next_snp.line = line;
+    next_snp.msg   = msg;
+    next_snp.line  = line;
     step();
     snoop_open = 1'b1;
     arrival_cycle = cycle;
@@ -667,8 +685,13 @@ module bb_snoop_ctrl_tb
         end
         KIND_STALE: begin
           line_addr_t line = make_line(tag_model[set][way], set);
-          if (!state_valid(state_model[set][way]) && vb_find(line) < 0 && array_find(line) < 0)
-          begin
+          if (!state_valid(
+                  state_model[set][way]
+              ) && vb_find(
+                  line
+              ) < 0 && array_find(
+                  line
+              ) < 0) begin
             return line;
           end
         end
@@ -754,6 +777,10 @@ module bb_snoop_ctrl_tb
     seen_detached = 0;
     max_miss_latency = 0;
     max_data_latency = 0;
+    kind_count = '{default: 0};
+    source_count = '{default: 0};
+    write_count = 0;
+    wait_count = 0;
     for (int entry = 0; entry < VB_ENTRIES; entry++) begin
       vb_valid[entry] = 1'b0;
       vb_free_request[entry] = 1'b0;
@@ -794,7 +821,7 @@ module bb_snoop_ctrl_tb
     // Array hits in every state with both snoop kinds
     $display("phase: array hits");
     for (int index = 0; index < 16; index++) begin
-      place(set_t'($urandom() % SETS), states[index % 4], line);
+      place(set_t'($urandom() % SETS), states[index%4], line);
       settle();
       snoop(snp_msg_e'((index / 4) % 2), line, index >= 8, 1'b1);
       settle();
@@ -815,7 +842,7 @@ module bb_snoop_ctrl_tb
     // Victim entries with data ready, clean and dirty
     $display("phase: victim entries ready");
     for (int index = 0; index < 8; index++) begin
-      place(set_t'($urandom() % SETS), states[index % 4], line);
+      place(set_t'($urandom() % SETS), states[index%4], line);
       evict(line_set(line), array_find(line));
       vb_ready[vb_find(line)] = 1'b1;
       step();
@@ -832,7 +859,7 @@ module bb_snoop_ctrl_tb
       evict(line_set(line), array_find(line));
       step();
       settle();
-      op_ready_percent = (index >= 4) ? 30 : 100;
+      op_ready_percent  = (index >= 4) ? 30 : 100;
       background_enable = index >= 4;
       snoop(snp_msg_e'(index % 2), line, 1'b0, index < 4);
       background_enable = 1'b0;
@@ -911,11 +938,11 @@ module bb_snoop_ctrl_tb
       end else begin
         kind = KIND_VB_BUSY;
       end
-      op_ready_percent = 50 + $urandom() % 51;
+      op_ready_percent  = 50 + $urandom() % 51;
       background_enable = 1'b1;
-      pwr_snp_detached = ($urandom() % 100) < 3;
+      pwr_snp_detached  = ($urandom() % 100) < 3;
       snoop(snp_msg_e'($urandom() % 2), pick_line(kind), ($urandom() % 100) < 20, 1'b0);
-      pwr_snp_detached = 1'b0;
+      pwr_snp_detached  = 1'b0;
       background_enable = 1'b0;
       if (index % 500 == 499) begin
         $display("  %0d snoops, %0d passed, %0d failed", index + 1, passed, failed);
@@ -927,14 +954,21 @@ module bb_snoop_ctrl_tb
 
     // Compare the event and error counts
     $display("phase: events");
-    check(seen_snoop == count_snoop, $sformatf("snoop events %0d, expected %0d", seen_snoop,
-                                               count_snoop));
+    check(seen_snoop == count_snoop, $sformatf(
+          "snoop events %0d, expected %0d", seen_snoop, count_snoop));
     check(seen_filtered == count_filtered, $sformatf(
           "snoop_filtered events %0d, expected %0d", seen_filtered, count_filtered));
-    check(seen_data == count_data, $sformatf("snoop_data events %0d, expected %0d", seen_data,
-                                             count_data));
+    check(seen_data == count_data, $sformatf(
+          "snoop_data events %0d, expected %0d", seen_data, count_data));
     check(seen_detached == count_detached, $sformatf(
           "snoop_detached errors %0d, expected %0d", seen_detached, count_detached));
+    $display(
+        "snoops: %0d miss, %0d stale, %0d hit, %0d victim ready, %0d victim busy, %0d detached",
+        kind_count[KIND_MISS], kind_count[KIND_STALE], kind_count[KIND_HIT],
+        kind_count[KIND_VB_READY], kind_count[KIND_VB_BUSY], kind_count[KIND_DETACHED]);
+    $display("results: %0d none, %0d bank, %0d victim; %0d arrival writes, %0d stalled",
+             source_count[SNOOP_DATA_NONE], source_count[SNOOP_DATA_BANK],
+             source_count[SNOOP_DATA_VB], write_count, wait_count);
     $display("worst latency without stalls: miss %0d, data %0d", max_miss_latency,
              max_data_latency);
 
