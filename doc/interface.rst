@@ -258,7 +258,7 @@ Home obligations
 The cache is correct only with a home that meets all of the following.
 
 * The home serializes requests per line address. After it sends a Fill or an UpgradeGrant for a line, it sends no snoop for that line to this cache until it has received the matching ACK.
-* It processes WriteBackDirty, EvictClean and Detach at once, without waiting on any transaction of any cache, even on an address that it holds for another cache's ACK. It acknowledges every WriteBackDirty and EvictClean with EvictAck within 24 cycles.
+* It processes WriteBackDirty, EvictClean and Detach at once, without waiting on any transaction of any cache, even on an address that it holds for another cache's ACK. It acknowledges every WriteBackDirty and EvictClean with EvictAck within 24 cycles of its last flit, and never before that flit.
 * It acknowledges and discards a WriteBackDirty or EvictClean from a cache that no longer holds the line, which happens after a snoop has hit the victim entry.
 * It answers an Upgrade from a cache that no longer holds the line with a Fill.
 * It grants S or E for ReadShared and E or M for ReadUnique, and M for UpgradeGrant.

@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 build_dir="${1:-build}"
 jobs="${JOBS:-4}"
 list=dv/tests/list
-vflags=(--binary --timing --assert -Wall -Wno-fatal -j "$jobs" -O2
+vflags=(--binary --timing --assert -Wall -Wno-fatal -j "$jobs" -O2 --timescale 1ns/1ps
         --x-assign unique --x-initial unique -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM)
 
 passed=0
@@ -41,8 +41,10 @@ while read -r kind name config seed flag; do
   log="$build_dir/test/$name.$config.$seed.log"
   mkdir -p "$build_dir/test"
   if [[ "$kind" == unit ]]; then
-    build "unit_$name" "$name" -f "dv/unit/$name.f" && \
-      "$build_dir/test/unit_$name/sim" +seed="$seed" +verilator+seed+"$seed" \
+    params=()
+    [[ "$config" == *=* ]] && params=(-G"$config")
+    build "unit_${name}_$config" "$name" -f "dv/unit/$name.f" "${params[@]}" && \
+      "$build_dir/test/unit_${name}_$config/sim" +seed="$seed" +verilator+seed+"$seed" \
         +verilator+rand+reset+2 >"$log" 2>&1
   else
     case "$config" in
