@@ -222,7 +222,17 @@ any          clean victim entry   unchanged      Invalid
 
 A line is in I when it is not valid in the cache, even while a miss of this cache for it is outstanding. A line in a victim entry is waiting for the home's acknowledgement of its WriteBackDirty or EvictClean. The victim entry is answered as shown and stays until its acknowledgement, so the writeback that follows a snoop is stale.
 
-Snoop latency is counted from the cycle in which the SNP flit is valid at the input to the cycle in which the last SRSP flit is valid at the output. It is at most 4 cycles when the response has no data and at most 14 when it has data, provided the home holds at least 8 SRSP credits for the cache. A snoop never waits for the core, for a miss or for REQ.
+Snoop latency is counted from the cycle in which the SNP flit is valid at the input to the cycle in which the last SRSP flit is valid at the output. It is bounded as follows, provided the cache holds at least 8 SRSP credits when the snoop arrives. A snoop never waits for the core, for a miss or for REQ.
+
+=========================================================== ==========
+Snoop                                                       Bound
+=========================================================== ==========
+misses (the line is not valid in the cache)                 4 cycles
+hits a line in E or S, or a clean victim entry              6 cycles
+returns data                                                14 cycles
+=========================================================== ==========
+
+A snoop that hits a valid line goes through the access pipeline and waits there for at most one bank write that is already under way, so that its state change and data follow every older store. Without the duplicate tags (``SNOOP_FILTER_EN`` = 0) a miss also goes through the pipeline and the 4-cycle bound still holds.
 
 DAT
 ~~~

@@ -137,6 +137,7 @@ module bb_l1d
 
   // Pipeline and snoop controller
   logic                       snp_lsu_op_valid;
+  logic                       snp_lsu_op_soon;
   snoop_op_t                  snp_lsu_op;
   logic                       lsu_snp_op_ready;
   logic                       lsu_snp_result_valid_s1;
@@ -306,6 +307,7 @@ module bb_l1d
     .lsu_vb_alloc_valid_s2_o    (lsu_vb_alloc_valid_s2),
     .lsu_vb_alloc_s2_o          (lsu_vb_alloc_s2),
     .snp_lsu_op_valid_i         (snp_lsu_op_valid),
+    .snp_lsu_op_soon_i          (snp_lsu_op_soon),
     .snp_lsu_op_i               (snp_lsu_op),
     .lsu_snp_op_ready_o         (lsu_snp_op_ready),
     .lsu_snp_result_valid_s1_o  (lsu_snp_result_valid_s1),
@@ -472,6 +474,7 @@ module bb_l1d
     .fab_snp_srsp_ready_i    (fab_snp_srsp_ready),
     .fab_snp_srsp_credits_ok_i(fab_snp_srsp_credits_ok),
     .snp_lsu_op_valid_o      (snp_lsu_op_valid),
+    .snp_lsu_op_soon_o       (snp_lsu_op_soon),
     .snp_lsu_op_o            (snp_lsu_op),
     .lsu_snp_op_ready_i      (lsu_snp_op_ready),
     .lsu_snp_result_valid_s1_i(lsu_snp_result_valid_s1),

@@ -95,6 +95,7 @@ module bb_lsu
 
     // Snoop controller
     input  logic          snp_lsu_op_valid_i,
+    input  logic          snp_lsu_op_soon_i,
     // The victim entry is found again by the S1 lookup, so victim and vb_id are not needed.
     // verilator lint_off UNUSEDSIGNAL
     input  snoop_op_t     snp_lsu_op_i,
@@ -853,7 +854,7 @@ module bb_lsu
   end
 
   // Ready never looks at this cycle's request
-  assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !snp_lsu_op_valid_i &&
+  assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !snp_lsu_op_valid_i && !snp_lsu_op_soon_i &&
       !(mshr_lsu_op_valid_i && !mshr_grant) && !sb_full && !(s0_valid && s0_op.phased) &&
       !s1_snoop && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
 

@@ -102,6 +102,8 @@ module bb_lsu_s1
   way_t       plru_way;
   way_t       free_way;
   logic       victim_ok;
+  way_t       empty_way;
+  logic       empty_found;
   way_t       victim_way;
 
   logic       is_core;
@@ -153,23 +155,31 @@ module bb_lsu_s1
   assign plru_way = arr_plru_s1_i[0] ? {1'b1, arr_plru_s1_i[2]} : {1'b0, arr_plru_s1_i[1]};
 
   always_comb begin
-    free_way = '0;
+    free_way    = '0;
+    empty_way   = '0;
+    empty_found = 1'b0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!mshr_reserved_ways_s1_i[w]) begin
         free_way = way_t'(w);
+        if (!state_valid(arr_state_s1_i[w])) begin
+          empty_way   = way_t'(w);
+          empty_found = 1'b1;
+        end
       end
     end
   end
 
-  assign victim_ok    = !(&mshr_reserved_ways_s1_i);
-  assign victim_way   = mshr_reserved_ways_s1_i[plru_way] ? free_way : plru_way;
+  // Prefer an empty way, then the PLRU way, then the lowest unreserved way
+  assign victim_ok = !(&mshr_reserved_ways_s1_i);
+  assign victim_way   = empty_found ? empty_way :
+      mshr_reserved_ways_s1_i[plru_way] ? free_way : plru_way;
   assign hit_reserved = mshr_reserved_ways_s1_i[hit_way];
 
   // Classify the source
-  assign is_replay    = (s1_op_i.src == SRC_MSHR);
-  assign is_core      = (s1_op_i.src == SRC_CORE) || (s1_op_i.src == SRC_REPLAY);
-  assign mshr_other   = mshr_hit_s1_i && !(is_replay && (mshr_id_s1_i == s1_op_i.mshr_id));
-  assign serial_wait  = is_core && (!sb_empty_i || mshr_core_busy_i);
+  assign is_replay = (s1_op_i.src == SRC_MSHR);
+  assign is_core = (s1_op_i.src == SRC_CORE) || (s1_op_i.src == SRC_REPLAY);
+  assign mshr_other = mshr_hit_s1_i && !(is_replay && (mshr_id_s1_i == s1_op_i.mshr_id));
+  assign serial_wait = is_core && (!sb_empty_i || mshr_core_busy_i);
 
   // Locate the snooped line
   always_comb begin

@@ -17,6 +17,7 @@ module bb_snoop_ctrl
     input  logic       fab_snp_srsp_credits_ok_i,
 
     output logic          snp_lsu_op_valid_o,
+    output logic          snp_lsu_op_soon_o,
     output snoop_op_t     snp_lsu_op_o,
     input  logic          lsu_snp_op_ready_i,
     input  logic          lsu_snp_result_valid_s1_i,
@@ -426,6 +427,9 @@ module bb_snoop_ctrl
 
   // Pipeline op
   assign snp_lsu_op_valid_o   = state_q == SNP_OP;
+
+  // Warn the pipeline a cycle ahead so that it keeps S0 free for the op
+  assign snp_lsu_op_soon_o    = (state_d == SNP_OP) && (state_q != SNP_OP);
   assign snp_lsu_op_o         = op_q;
 
   // Lookup ports
