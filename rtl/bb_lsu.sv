@@ -249,6 +249,8 @@ module bb_lsu
 
   // Port control
   logic                          ready_q;
+  line_addr_t                    snp_line;
+  logic                          snp_wr_match;
   logic                          ready_d;
   logic                          atomic_busy_q;
   logic                          atomic_busy_d;
@@ -293,7 +295,15 @@ module bb_lsu
 
   // A snoop waits for a pending bank write so that its burst reads the new data; an AMO that
   // has read but not yet written is cancelled by the snoop instead.
-  assign snp_ok = !wr_valid_q && !s1_store_writer && !s3_valid_q;
+  assign snp_line = snp_lsu_op_i.line;
+  assign snp_wr_match = wr_valid_q && (wr_q.row[DWORD_W+:SET_W] == line_set(
+      snp_line
+  )) && (!snp_lsu_op_i.way_known || (wr_q.way == snp_lsu_op_i.way));
+  assign snp_ok = !snp_wr_match && !(s1_store_writer && (addr_line(
+      s1_op_q.access.addr
+  ) == snp_line)) && !(s3_valid_q && (addr_line(
+      s3_access_q.addr
+  ) == snp_line));
 
   assign mshr_writer = (mshr_lsu_op_i.access.op == OP_STORE) || (mshr_lsu_op_i.access.op == OP_SC) ||
       (AMO_EN && (mshr_lsu_op_i.access.op == OP_AMO));

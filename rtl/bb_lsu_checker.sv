@@ -12,30 +12,32 @@ module bb_lsu_checker
     input logic rst_ni,
 
     // Ports of the unit
-    input logic      lsu_core_req_ready_o,
-    input logic      lsu_core_rsp_valid_o,
-    input core_rsp_t lsu_core_rsp_o,
-    input logic      lsu_arr_tag_rd_s0_o,
-    input logic      lsu_arr_tag_wr_s0_o,
-    input logic      lsu_arr_bank_rd_valid_o,
-    input logic      lsu_arr_bank_wr_valid_o,
-    input logic      arr_lsu_bank_wr_ready_i,
-    input logic      lsu_arr_snp_burst_valid_s1_o,
-    input logic      arr_lsu_snp_burst_busy_i,
-    input logic      lsu_arr_state_wr_s2_o,
-    input logic      lsu_vb_alloc_valid_s2_o,
-    input logic      mshr_lsu_op_valid_i,
-    input logic      lsu_mshr_op_ready_o,
-    input logic      lsu_mshr_alloc_valid_s1_o,
-    input logic      lsu_mshr_merge_valid_s1_o,
-    input logic      lsu_mshr_rsp_ready_o,
-    input logic      snp_lsu_op_valid_i,
-    input logic      lsu_snp_op_ready_o,
-    input logic      lsu_snp_result_valid_s1_o,
-    input logic      pwr_lsu_port_close_i,
-    input logic      pwr_lsu_flush_valid_i,
-    input logic      lsu_pwr_flush_ready_o,
-    input logic      lsu_pwr_flush_done_s1_o,
+    input logic       lsu_core_req_ready_o,
+    input logic       lsu_core_rsp_valid_o,
+    input core_rsp_t  lsu_core_rsp_o,
+    input logic       lsu_arr_tag_rd_s0_o,
+    input logic       lsu_arr_tag_wr_s0_o,
+    input logic       lsu_arr_bank_rd_valid_o,
+    input logic       lsu_arr_bank_wr_valid_o,
+    input bank_wr_t   lsu_arr_bank_wr_o,
+    input logic       arr_lsu_bank_wr_ready_i,
+    input logic       lsu_arr_snp_burst_valid_s1_o,
+    input burst_req_t lsu_arr_snp_burst_s1_o,
+    input logic       arr_lsu_snp_burst_busy_i,
+    input logic       lsu_arr_state_wr_s2_o,
+    input logic       lsu_vb_alloc_valid_s2_o,
+    input logic       mshr_lsu_op_valid_i,
+    input logic       lsu_mshr_op_ready_o,
+    input logic       lsu_mshr_alloc_valid_s1_o,
+    input logic       lsu_mshr_merge_valid_s1_o,
+    input logic       lsu_mshr_rsp_ready_o,
+    input logic       snp_lsu_op_valid_i,
+    input logic       lsu_snp_op_ready_o,
+    input logic       lsu_snp_result_valid_s1_o,
+    input logic       pwr_lsu_port_close_i,
+    input logic       pwr_lsu_flush_valid_i,
+    input logic       lsu_pwr_flush_ready_o,
+    input logic       lsu_pwr_flush_done_s1_o,
 
     // Pipeline state
     input logic                                   s0_pred_read,
@@ -187,7 +189,9 @@ module bb_lsu_checker
 
   a_burst_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lsu_arr_snp_burst_valid_s1_o |-> !lsu_arr_bank_wr_valid_o);
+                   lsu_arr_snp_burst_valid_s1_o |-> !(lsu_arr_bank_wr_valid_o &&
+                   (lsu_arr_bank_wr_o.way == lsu_arr_snp_burst_s1_o.way) &&
+                   (lsu_arr_bank_wr_o.row[DWORD_W+:SET_W] == lsu_arr_snp_burst_s1_o.set)));
 
   a_write_register_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -253,8 +257,10 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .lsu_arr_tag_wr_s0_o(lsu_arr_tag_wr_s0_o),
     .lsu_arr_bank_rd_valid_o(lsu_arr_bank_rd_valid_o),
     .lsu_arr_bank_wr_valid_o(lsu_arr_bank_wr_valid_o),
+    .lsu_arr_bank_wr_o(lsu_arr_bank_wr_o),
     .arr_lsu_bank_wr_ready_i(arr_lsu_bank_wr_ready_i),
     .lsu_arr_snp_burst_valid_s1_o(lsu_arr_snp_burst_valid_s1_o),
+    .lsu_arr_snp_burst_s1_o(lsu_arr_snp_burst_s1_o),
     .arr_lsu_snp_burst_busy_i(arr_lsu_snp_burst_busy_i),
     .lsu_arr_state_wr_s2_o(lsu_arr_state_wr_s2_o),
     .lsu_vb_alloc_valid_s2_o(lsu_vb_alloc_valid_s2_o),
