@@ -248,7 +248,7 @@ Field       Bits   Meaning
 ``data``    64     Fill data, or the old value for AtomicData
 =========== ====== ============================================================
 
-A Fill is 8 flits. Their beats may come in any order and may interleave with flits of other transactions. Every flit of one Fill carries the same ``state``. The Fill is an error fill if any of its flits has ``err`` set. UpgradeGrant, EvictAck, AtomicData, DetachAck and AttachAck are one flit each.
+A Fill is 8 flits. Their beats may come in any order and may interleave with flits of other transactions. Every flit of one Fill carries the same ``state`` and the same ``err``. A Fill whose flits have ``err`` set is an error fill. UpgradeGrant, EvictAck, AtomicData, DetachAck and AttachAck are one flit each.
 
 ACK
 ~~~

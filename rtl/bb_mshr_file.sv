@@ -398,7 +398,7 @@ module bb_mshr_file
     mshr_lsu_rsp_o.err   = answer_err_q;
     if (dat_answer) begin
       mshr_lsu_rsp_o.id   = entry_answer_id[dat_id][dat_beat];
-      mshr_lsu_rsp_o.data = fab_mshr_dat_i.data;
+      mshr_lsu_rsp_o.data = fab_mshr_dat_i.err ? '0 : fab_mshr_dat_i.data;
       mshr_lsu_rsp_o.err  = fab_mshr_dat_i.err;
     end
   end
