@@ -63,13 +63,18 @@ elab:
 test:
 	@bash dv/run_tests.sh $(BUILD)
 
-# Protocol model
-MODEL := dv/model/bb_l1d_protocol
+# Protocol and pipeline models
+# The pipeline model fires one rule per clock cycle, so rumur's own deadlock check would flag
+# the drained pipeline; its liveness property checks progress instead.
 model:
 	@mkdir -p $(BUILD)/model
-	rumur $(MODEL).m --output $(BUILD)/model/protocol.c
+	rumur dv/model/bb_l1d_protocol.m --output $(BUILD)/model/protocol.c
 	cc -O2 -mcx16 -o $(BUILD)/model/protocol $(BUILD)/model/protocol.c -lpthread
-	@time $(BUILD)/model/protocol
+	time $(BUILD)/model/protocol
+	rumur dv/model/bb_l1d_pipeline.m --threads 4 --deadlock-detection off \
+	  --output $(BUILD)/model/pipeline.c
+	cc -O2 -mcx16 -o $(BUILD)/model/pipeline $(BUILD)/model/pipeline.c -lpthread
+	time $(BUILD)/model/pipeline
 
 clean:
 	rm -rf $(BUILD)

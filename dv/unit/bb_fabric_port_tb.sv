@@ -348,7 +348,24 @@ module bb_fabric_port_tb;
     home_fab_ack_credit = 1'b0;
     home_fab_dat_valid = 1'b0;
     home_fab_snp_valid = 1'b0;
-    if (!home_link_level) return;
+
+    // Forget every credit while the home's end is down
+    if (!home_link_level) begin
+      if (home_saw_link) begin
+        home_saw_link = 1'b0;
+        home_req_owed = 0;
+        home_srsp_owed = 0;
+        home_ack_owed = 0;
+        home_req_held = 0;
+        home_srsp_held = 0;
+        home_ack_held = 0;
+        home_dat_credits = 0;
+        home_snp_credits = 0;
+        home_dat_in_flight = 0;
+        home_snp_in_flight = 0;
+      end
+      return;
+    end
     if (fab_home_link_up && !home_saw_link) begin
       home_saw_link = 1'b1;
       home_dat_in_flight = DAT_CREDITS;
@@ -739,6 +756,21 @@ module bb_fabric_port_tb;
     condition &= initial_credits_settled();
     drain();
     finish_test("link_home_later", condition);
+
+    // Drop the home's link after traffic and bring it back
+    $display("test link_drop");
+    default_knobs();
+    reset_all(2);
+    home_link_level = 1'b1;
+    run(300);
+    drain();
+    home_link_level = 1'b0;
+    run(6);
+    home_link_level = 1'b1;
+    run(20);
+    condition = initial_credits_settled();
+    drain();
+    finish_test("link_drop", condition);
 
     // Send credits in the same cycle as flits leave
     $display("test credit_with_flit");
