@@ -66,7 +66,7 @@ First review
      - The home could hold a writeback behind another cache's ACK. Two caches, each with a fill waiting for a victim entry whose writeback waited for the other cache's ACK, deadlocked.
      - deadlock
      - The home must process WriteBackDirty and EvictClean at once, even on an address that it holds for the ACK of any cache.
-     - ``review_writeback_crossing``, protocol model (``make model``)
+     - ``review_writeback_crossing``, protocol model at three addresses (``make model-full``)
      - not yet run
    * - 9
      - Store writes, phased reads, S0 claims by snoop and MSHR ops, and snoop bursts collided with accepted loads on a bank or in S0, so hits took 4 cycles or more. A phased read that went through the replay register took until N+4.

@@ -277,6 +277,17 @@ The cache is correct only with a home that meets all of the following.
 * It never blocks SNP or SRSP behind REQ, never snoops a detached cache, and on Attach forgets every line and transaction of this cache.
 * For an AtomicUncached it snoops every holder including this cache with SnpInvalid, performs the operation on memory and returns the old dword in AtomicData. No ACK follows.
 
+The home's directory must follow these rules, which the protocol model checks.
+
+* It records a grant when it sends the Fill or UpgradeGrant, not when the ACK arrives.
+* A snoop response never adds a holder. OwnedData keeps the responder as owner only if it is still recorded, Shared turns a recorded owner into a sharer, and Invalid or InvalidData removes the responder.
+* It writes the data of an InvalidData response to memory unless it grants the requester M.
+* It answers an Upgrade with UpgradeGrant only if it still records the requester as a holder. Any data handed over by the snoops is then dropped.
+* It grants E for a ReadShared only when no other holder remains after the snoops.
+* It never sets ``err`` on an UpgradeGrant, and it answers an Upgrade from a recorded holder only with UpgradeGrant.
+
+The cache accepts a Fill for its Upgrade only after a snoop has invalidated the line, and an UpgradeGrant only when none has. It treats any other answer as an unexpected DAT flit.
+
 Outcomes when requests meet
 ---------------------------
 

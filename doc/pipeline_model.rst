@@ -78,7 +78,7 @@ The load check uses a ghost value on each load. It is set when the core request 
 How to run it
 -------------
 
-Run the model with the following commands. The ``model`` target of the Makefile runs only the protocol model so far, and it must run these commands too.
+``make model`` runs this model after the protocol model, with the following commands.
 
 .. code-block:: sh
 
