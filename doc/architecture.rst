@@ -545,10 +545,47 @@ Event                 Source             Counted
 
 Each unit raises its own bits of ``errors_t``, and the power controller ORs them into the sticky error register. The MSHR file raises ``fill_error``, the victim buffer ``evict_ack_error``, the snoop controller ``snoop_detached`` and the pipeline ``store_strobe``. Every unit that receives DAT flits (the fabric port, the MSHR file, the victim buffer and the power controller) raises ``dat_unexpected`` for a flit that it cannot match.
 
-Clock enables
-~~~~~~~~~~~~~
+Clock gating
+------------
 
-The control register has a clock-gate override bit, and the wrapper ``bb_clock_gate`` maps to the PDK's latch-based gate ``sg13g2_lgcp_1``. In the current top level no unit clock passes through a gate, so every unit runs on ``clk_i`` and the override bit has no effect. The units use explicit flop enables instead.
+Four units and three groups of flops inside other units run on their own gated clock. Each gate is a ``bb_clock_gate``, which maps to the PDK's latch-based gate ``sg13g2_lgcp_1``. The gate latches its enable while ``clk_i`` is low, so a gated clock pulse is always a whole high phase. The arrays, the rest of the pipeline, the rest of the power controller and the reset synchronizer stay on ``clk_i``.
+
+The enable of a gate is high while its unit has state that still moves on its own, or while an input of that cycle can change its state. An input counts whenever it carries a valid, a credit pulse, a write request or an accepted handshake. The power controller drives CTRL.CLOCK_OVERRIDE on ``pwr_cg_override_o``, and every enable also includes it, so you can set the bit to keep every unit clock running.
+
+======================== ================================ ==========================================================================
+Gate                     Unit                             Enable terms besides the override
+======================== ================================ ==========================================================================
+``u_mshr_clock_gate``    ``bb_mshr_file``                 ``mshr_pwr_busy_o``, op, response, REQ and ACK valids,
+                                                          ``mshr_lsu_free_o`` low, ``mshr_lsu_core_busy_o``, either empty flag low,
+                                                          event or error pulse, ``lsu_mshr_busy_s1_o``, ``lsu_mshr_sc_done_s2_o``,
+                                                          copy done, DAT flit
+``u_vb_clock_gate``      ``bb_victim_buffer``             ``vb_pwr_empty_o`` low, REQ valid, copy done, event or error pulse,
+                                                          allocation, copy beat, snoop lock, DAT flit
+``u_snp_clock_gate``     ``bb_snoop_ctrl``                ``snp_pwr_idle_o`` low, event or error pulse, SNP flit,
+                                                          duplicate tag write, snoop op result, burst beat
+``u_fab_clock_gate``     ``bb_fabric_port``               ``fab_pwr_busy_o``, own link-up low, link-ready flop behind both link
+                                                          levels, REQ, SRSP and ACK output valids, SNP and DAT credit outputs,
+                                                          error pulse, REQ, SRSP and ACK credits in, SNP and DAT flits in,
+                                                          REQ valid of each source, ACK valid, ``snp_pwr_idle_o`` low
+``u_sb_clock_gate``      ``bb_store_buffer`` in the       write, drain valid, drain op in S1
+                         pipeline
+``u_s3_clock_gate``      AMO ALU stage (S3) in the        AMO in S2, valid S3
+                         pipeline
+``u_count_clock_gate``   ``bb_event_counters`` in the     any event pulse, any counter clear
+                         power controller
+======================== ================================ ==========================================================================
+
+Two units report state that the top cannot see. ``mshr_pwr_busy_o`` is high while any MSHR is active, an LR ACK is held (its 32-cycle timer must count) or the evict backoff counts down. ``fab_pwr_busy_o`` is high while initial SNP or DAT credits remain to be returned, and, while the home's link level is low, until the initial credit counts are reloaded and the home's credit counters are cleared.
+
+Every enable term is a flop output, a top-level input or a few gates from them, so the enable is expected to settle within the first half of the cycle. Some transfers are decided late in the cycle, and the gate then takes an earlier flag that covers them:
+
+* The S1 pulses to the MSHR file (allocation, merge, evict and replay results, lost line, atomic accept) come from the tag compare. The pipeline flags every valid S1 on ``lsu_mshr_busy_s1_o`` instead.
+* The SRSP flits and the SNP credit pulse of the snoop controller depend on its lookup. The fabric port clock runs while the snoop controller is not idle instead.
+* The drain done and cancel pulses of the store buffer come from S1. The store buffer clock runs while a drain op is in S1 instead.
+
+The reset is asynchronous, so the gated flops are reset without a clock. After the reset is released, the MSHR file is clocked because ``mshr_lsu_free_o`` leaves reset low, and the fabric port is clocked because its link-up flop is low. The other units leave reset idle.
+
+The checker ``bb_clock_gating_checker`` is bound to ``bb_l1d``. For every gate it asserts that each input valid, credit pulse, write request and accepted handshake of the unit comes with the enable high, and that the override holds every gate open.
 
 Reset
 -----

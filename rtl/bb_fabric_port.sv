@@ -68,6 +68,7 @@ module bb_fabric_port
 
     // Power controller
     output logic    fab_pwr_link_ready_o,
+    output logic    fab_pwr_busy_o,
     output errors_t fab_pwr_errors_o
 );
 
@@ -370,6 +371,12 @@ module bb_fabric_port
 
   assign fab_home_snp_credit_o = snp_credit_q;
   assign fab_home_dat_credit_o = dat_credit_q;
+
+  // Keep the clock while initial credits remain, or while the home is down and must be reloaded
+  assign fab_pwr_busy_o = both_up ? ((snp_init_left_q != '0) || (dat_init_left_q != '0))
+      : ((snp_init_left_q != SNP_INIT_W'(SNP_CREDITS))
+         || (dat_init_left_q != DAT_INIT_W'(DAT_CREDITS))
+         || (req_credit_count != '0) || (srsp_credit_count != '0) || (ack_credit_count != '0));
 
   // Register error pulses
   always_comb begin

@@ -6,3 +6,4 @@ rtl/bb_victim_buffer_checker.sv
 rtl/bb_fabric_port_checker.sv
 rtl/bb_snoop_ctrl_checker.sv
 rtl/bb_power_ctrl_checker.sv
+rtl/bb_clock_gating_checker.sv

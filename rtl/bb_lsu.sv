@@ -85,6 +85,7 @@ module bb_lsu
     input  logic          mshr_lsu_empty_i,
     output logic          lsu_mshr_sc_done_s2_o,
     output logic          lsu_mshr_atomic_accept_o,
+    output logic          lsu_mshr_busy_s1_o,
 
     // Victim buffer
     output line_addr_t lsu_vb_lookup_line_s1_o,
@@ -109,6 +110,7 @@ module bb_lsu
     // Power controller
     input  logic    pwr_lsu_port_close_i,
     input  logic    pwr_lsu_flush_active_i,
+    input  logic    pwr_lsu_cg_override_i,
     output logic    lsu_pwr_idle_o,
     input  logic    pwr_lsu_flush_valid_i,
     input  set_t    pwr_lsu_flush_set_i,
@@ -134,6 +136,9 @@ module bb_lsu
   logic                          sb_drain_cancel;
   logic                          sb_empty;
   logic                          sb_full;
+  logic                          sb_drain_s1;
+  logic                          sb_clk_en;
+  logic                          sb_clk;
 
   // Replay queue
   logic                          rq_head_valid;
@@ -232,6 +237,8 @@ module bb_lsu
   data_t                         s3_new;
   logic                          s3_cancel;
   logic                          s3_rsp;
+  logic                          s3_clk_en;
+  logic                          s3_clk;
 
   // Write register
   logic                          wr_valid_q;
@@ -488,7 +495,7 @@ module bb_lsu
   assign lsu_snp_dtag_wr_valid_o = SNOOP_FILTER_EN && lsu_arr_tag_wr_s0_o;
   assign lsu_snp_dtag_wr_o = '{set: s0_set, way: s0_op.way, tag: s0_op.tag};
 
-  assign lsu_arr_snoop_hold_o = snp_grant || s1_snoop;
+  assign lsu_arr_snoop_hold_o = snp_lsu_op_valid_i || s1_snoop;
 
   // Bank read, one per cycle from S1 or S0
 
@@ -592,6 +599,11 @@ module bb_lsu
   assign lsu_mshr_replay_id_s1_o = s1_op_q.mshr_id;
   assign lsu_mshr_line_lost_id_s1_o = mshr_lsu_lookup_id_s1_i;
 
+  // Flag a valid S1 for the MSHR clock gate
+  // The S1 pulses to the MSHR file come late from the tag compare, so the gate takes this
+  // early flop instead.
+  assign lsu_mshr_busy_s1_o = s1_valid_q;
+
   // Snoop burst
   assign lsu_arr_snp_burst_valid_s1_o = s1_burst;
   assign lsu_arr_snp_burst_s1_o = '{set: addr_set(s1_access.addr), way: s1_burst_way};
@@ -670,7 +682,17 @@ module bb_lsu
 
   // S3, the AMO ALU stage
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Clock the stage while an AMO enters or leaves it
+  assign s3_clk_en = s2_ctl_q.amo || s3_valid_q || pwr_lsu_cg_override_i || !rst_ni;
+
+  bb_clock_gate u_s3_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (s3_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (s3_clk)
+  );
+
+  always_ff @(posedge s3_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
@@ -679,7 +701,7 @@ module bb_lsu
   end
 
   // Payload is not reset
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge s3_clk) begin
     if (s2_ctl_q.amo) begin
       s3_access_q <= s2_access_q;
       s3_old_q    <= s2_bank_data;
@@ -818,8 +840,21 @@ module bb_lsu
 
   // Store buffer
 
+  // Clock the buffer for a write, while an entry waits to drain and while a drain is in S1. The
+  // S1 term stands for the drain done and cancel pulses, which come late from the tag compare.
+  assign sb_drain_s1 = s1_valid_q && ((s1_op_q.src == SRC_FORCED) || (s1_op_q.src == SRC_DRAIN));
+  assign sb_clk_en = sb_write_valid || sb_drain_valid || sb_drain_s1 || pwr_lsu_cg_override_i ||
+      !rst_ni;
+
+  bb_clock_gate u_sb_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (sb_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (sb_clk)
+  );
+
   bb_store_buffer u_store_buffer (
-      .clk_i                 (clk_i),
+      .clk_i                 (sb_clk),
       .rst_ni                (rst_ni),
       .lsu_sb_write_valid_i  (sb_write_valid),
       .lsu_sb_write_addr_i   (s1_access.addr[PADDR_W-1:3]),

@@ -67,6 +67,7 @@ module bb_mshr_file
 
     // Power controller
     output logic    mshr_pwr_empty_o,
+    output logic    mshr_pwr_busy_o,
     output events_t mshr_pwr_events_o,
     output errors_t mshr_pwr_errors_o
 );
@@ -645,6 +646,9 @@ module bb_mshr_file
                       (ack_entry && !held_capture);
   assign req_next = (req_valid_q && !fab_mshr_req_ready_i) || req_load;
   assign empty_next = !busy_next && !held_next && !ack_next;
+
+  // Keep the clock for the entries, the held acknowledgement timer and the evict backoff
+  assign mshr_pwr_busy_o = (entry_active != '0) || held_valid_q || (evict_backoff_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -19,6 +19,7 @@ module bb_power_ctrl
 
     output logic pwr_irq_o,
     output logic pwr_down_ready_o,
+    output logic pwr_cg_override_o,
 
     output logic pwr_lsu_port_close_o,
     output logic pwr_lsu_flush_active_o,
@@ -105,6 +106,8 @@ module bb_power_ctrl
   errors_t                                      errors;
   logic       [COUNTERS-1:0]                    count_clear;
   logic       [COUNTERS-1:0][EVENT_COUNT_W-1:0] count;
+  logic                                         count_clk_en;
+  logic                                         count_clk;
 
   // Registers and counters
   bb_apb_regs u_apb_regs (
@@ -134,19 +137,30 @@ module bb_power_ctrl
       .regs_cnt_clear_o         (count_clear)
   );
 
+  // Clock the counters only in a cycle with an event or a clear
+  assign count_clk_en = (unit_pwr_events_i != '0) || (count_clear != '0) || clock_override || !rst_ni;
+
+  bb_clock_gate u_count_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (count_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (count_clk)
+  );
+
   bb_event_counters u_event_counters (
-      .clk_i            (clk_i),
+      .clk_i            (count_clk),
       .rst_ni           (rst_ni),
       .unit_cnt_events_i(unit_pwr_events_i),
       .regs_cnt_clear_i (count_clear),
       .cnt_regs_count_o (count)
   );
 
-  // The clock-gate override, PPROT and the acknowledgement payload have no user in this block
+  assign pwr_cg_override_o = clock_override;
+
+  // PPROT and the acknowledgement payload have no user in this block
   wire unused_inputs;
   assign unused_inputs = ^{
     apb_pwr_pprot_i,
-    clock_override,
     fab_pwr_dat_i.beat,
     fab_pwr_dat_i.state,
     fab_pwr_dat_i.err,
