@@ -5,8 +5,8 @@ The power controller is an APB4 completer with a 32-bit data bus and a 12-bit ad
 block's clock and reset. Every register is 32 bits wide at a word-aligned offset, and the C header
 ``sw/bb_l1d_regs.h`` gives the same offsets, masks and shifts under ``BB_L1D_`` names.
 
-A transfer always completes in its access phase, because PREADY stays high once the block is out of
-reset. PSLVERR is asserted in the access phase of a transfer to an offset that is not in the map below,
+Every transfer takes one wait state: PREADY is asserted in the second cycle of the access phase, and
+the block ignores a transfer while it is in reset. PSLVERR is asserted in the access phase of a transfer to an offset that is not in the map below,
 to an offset that is not word aligned, or of a command that is not legal in the current state. Writes
 use PSTRB per byte lane. Writes to read-only registers are ignored without an error, reads of
 write-only registers return zero, and PPROT is ignored. Reserved bits read as zero.

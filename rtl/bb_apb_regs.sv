@@ -54,7 +54,7 @@ module bb_apb_regs
   localparam int unsigned CMD_ATTACH = 2;
   localparam int unsigned CMD_BITS = 3;
 
-  logic                     setup;
+  logic                     access_start;
   logic                     access_write;
   logic                     access_read;
   logic [   APB_DATA_W-1:0] byte_mask;
@@ -86,11 +86,12 @@ module bb_apb_regs
   logic [       ERRORS-1:0] error_d;
   logic                     irq_q;
 
-  // Decode in the setup phase so that PRDATA and PSLVERR come from flops while PREADY stays high.
-  // The master is committed to the access phase once PSEL is asserted.
-  assign setup = apb_regs_psel_i && !apb_regs_penable_i;
-  assign access_write = setup && apb_regs_pwrite_i;
-  assign access_read = setup && !apb_regs_pwrite_i;
+  // Decode in the first cycle of the access phase and answer with PREADY in the next one, so
+  // that PRDATA, PSLVERR and PREADY all come from flops and a setup phase seen in reset is
+  // harmless.
+  assign access_start = apb_regs_psel_i && apb_regs_penable_i && !pready_q;
+  assign access_write = access_start && apb_regs_pwrite_i;
+  assign access_read  = access_start && !apb_regs_pwrite_i;
 
   // Expand the byte strobes
   always_comb begin
@@ -128,7 +129,7 @@ module bb_apb_regs
   end
 
   assign command_error = access_write && hit_cmd && !command_legal;
-  assign pslverr_d = setup && (!mapped || command_error);
+  assign pslverr_d = access_start && (!mapped || command_error);
 
   // Issue commands
   assign regs_pwr_flush_o = access_write && hit_cmd && command_legal && command[CMD_FLUSH];
@@ -178,7 +179,7 @@ module bb_apb_regs
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q  <= 1'b1;
+      pready_q  <= access_start;
       pslverr_q <= pslverr_d;
       if (access_read) begin
         prdata_q <= mapped ? read_data : '0;

@@ -48,7 +48,7 @@ module bb_power_ctrl_checker
     end
   end
 
-  default disable iff (!active_q);
+  default disable iff (!rst_ni || !active_q);
 
   // APB protocol on the requester side
   a_apb_enable :
@@ -70,7 +70,7 @@ module bb_power_ctrl_checker
 
   // APB protocol on the completer side
   a_apb_ready :
-  assert property (pwr_apb_pready_o);
+  assert property (pwr_apb_pready_o |-> apb_pwr_psel_i && apb_pwr_penable_i);
   a_apb_error :
   assert property (pwr_apb_pslverr_o |-> apb_pwr_psel_i && apb_pwr_penable_i);
 
