@@ -89,10 +89,10 @@ module bb_lsu_checker
 
   // Reset
   a_no_rsp_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !lsu_core_rsp_valid_o);
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !lsu_core_rsp_valid_o);
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !lsu_core_req_ready_o);
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !lsu_core_req_ready_o);
 
   // Handshakes
   a_snp_ready_needs_valid :

@@ -97,6 +97,8 @@ module bb_snoop_ctrl
   logic                  credits_ok;
   logic                  result_data;
   logic                  vb_recheck_ok;
+  logic                  vb_hold;
+  logic                  lock_held;
   logic                  dtag_rd_en;
   logic       [WAYS-1:0] dtag_hit;
   tag_t       [WAYS-1:0] dtag_rd_tag;
@@ -426,24 +428,29 @@ module bb_snoop_ctrl
   end
 
   // Pipeline op
-  assign snp_lsu_op_valid_o   = state_q == SNP_OP;
+  assign snp_lsu_op_valid_o = state_q == SNP_OP;
 
   // Warn the pipeline a cycle ahead so that it keeps S0 free for the op
-  assign snp_lsu_op_soon_o    = (state_d == SNP_OP) && (state_q != SNP_OP);
-  assign snp_lsu_op_o         = op_q;
+  assign snp_lsu_op_soon_o = (state_d == SNP_OP) && (state_q != SNP_OP);
+  assign snp_lsu_op_o = op_q;
 
   // Lookup ports
-  assign snp_arr_state_set_o  = line_set(line_q);
+  assign snp_arr_state_set_o = line_set(line_q);
   assign snp_vb_lookup_line_o = line_q;
 
   // Victim entry read
-  assign snp_vb_lock_valid_o  = state_q == SNP_VB;
-  assign snp_vb_lock_id_o     = lock_id_q;
-  assign snp_vb_rd_beat_o     = beat_q;
+  // Lock a dirty entry with its data from the lookup on, and while a snoop op for its line is in
+  // flight, so that an EvictAck in the cycle the answer is chosen cannot free it under the snoop.
+  assign vb_hold = vb_snp_lookup_i.hit && vb_snp_lookup_i.dirty && vb_snp_lookup_i.data_ready;
+  assign lock_held = (state_q == SNP_VB) || ((state_q == SNP_WAIT) && wait_vb_q);
+  assign snp_vb_lock_valid_o = lock_held || (vb_hold && ((state_q == SNP_LOOKUP) ||
+      (state_q == SNP_WAIT) || (state_q == SNP_OP) || (state_q == SNP_RESULT)));
+  assign snp_vb_lock_id_o = lock_held ? lock_id_q : vb_snp_lookup_i.id;
+  assign snp_vb_rd_beat_o = beat_q;
 
   // Status, events and errors
-  assign snp_pwr_idle_o       = state_q == SNP_IDLE;
-  assign snp_pwr_events_o     = events_q;
-  assign snp_pwr_errors_o     = errors_q;
+  assign snp_pwr_idle_o = state_q == SNP_IDLE;
+  assign snp_pwr_events_o = events_q;
+  assign snp_pwr_errors_o = errors_q;
 
 endmodule

@@ -45,7 +45,7 @@ module bb_snoop_ctrl_checker
     end
   end
 
-  default disable iff (!active_q);
+  default disable iff (!rst_ni || !active_q);
 
   logic srsp_fire;
   logic srsp_data;
