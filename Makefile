@@ -21,7 +21,7 @@ VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wall -Wno-fatal -j $(JOBS) -O2 --x-assign unique --x-initial unique
 VFLAGS_TB := $(VFLAGS) -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top model synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test model model-full mutants clean
 
 all: lint elab test
 
@@ -75,6 +75,21 @@ model:
 	  --output $(BUILD)/model/pipeline.c
 	cc -O2 -mcx16 -o $(BUILD)/model/pipeline $(BUILD)/model/pipeline.c -lpthread
 	time $(BUILD)/model/pipeline
+
+# Protocol model at three addresses, which shows deadlocks across the victim buffer (about
+# eleven minutes on 8 cores, so it is kept out of make model)
+model-full:
+	@mkdir -p $(BUILD)/model
+	sed -e 's/ADDRESS_COUNT: 1;/ADDRESS_COUNT: 3;/' -e 's/VALUE_COUNT: 2;/VALUE_COUNT: 1;/' \
+	  -e 's/ERROR_FILLS: true;/ERROR_FILLS: false;/' dv/model/bb_l1d_protocol.m \
+	  > $(BUILD)/model/protocol_full.m
+	rumur $(BUILD)/model/protocol_full.m --threads 8 --output $(BUILD)/model/protocol_full.c
+	cc -O2 -mcx16 -o $(BUILD)/model/protocol_full $(BUILD)/model/protocol_full.c -lpthread
+	time $(BUILD)/model/protocol_full
+
+# Mutants of the units listed in dv/mutants/ci_units
+mutants:
+	@bash dv/mutants/run.sh --ci
 
 clean:
 	rm -rf $(BUILD)
