@@ -91,5 +91,7 @@ model-full:
 mutants:
 	@bash dv/mutants/run.sh --ci
 
+include syn/synth.mk
+
 clean:
 	rm -rf $(BUILD)

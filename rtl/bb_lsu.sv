@@ -338,12 +338,14 @@ module bb_lsu
 
   // S0 arbitration
 
-  // The core owns S0 whenever ready was given; the other sources then wait one cycle
-  assign snp_grant = !core_fire && snp_lsu_op_valid_i && snp_ok;
-  assign mshr_grant = !core_fire && !snp_grant && mshr_lsu_op_valid_i && mshr_ok;
-  assign rq_grant = !core_fire && !snp_grant && !mshr_grant && rq_ok;
+  // The core owns S0 whenever ready was given, used or not, so that no grant waits on the core's
+  // late valid. Only a store drain takes a slot the core leaves unused. Ready drops a cycle ahead
+  // for every other source.
+  assign snp_grant = !ready_q && snp_lsu_op_valid_i && snp_ok;
+  assign mshr_grant = !ready_q && !snp_grant && mshr_lsu_op_valid_i && mshr_ok;
+  assign rq_grant = !ready_q && !snp_grant && !mshr_grant && rq_ok;
   assign sb_grant = !core_fire && !snp_grant && !mshr_grant && !rq_grant && sb_ok;
-  assign flush_grant = !core_fire && !snp_grant && !mshr_grant && !rq_grant && !sb_grant &&
+  assign flush_grant = !ready_q && !snp_grant && !mshr_grant && !rq_grant && !sb_grant &&
       pwr_lsu_flush_valid_i;
   assign s0_valid = core_fire || snp_grant || mshr_grant || rq_grant || sb_grant || flush_grant;
 
@@ -900,7 +902,7 @@ module bb_lsu
 
   // Ready never looks at this cycle's request
   assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !snp_lsu_op_valid_i && !snp_lsu_op_soon_i &&
-      !(mshr_lsu_op_valid_i && !mshr_grant) && !sb_full && !(s0_valid && s0_op.phased) &&
+      !mshr_lsu_op_valid_i && !sb_full && !(s0_valid && s0_op.phased) &&
       !s1_snoop && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,0 +1,52 @@
+# Bushbaby-L1D flow configuration
+
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# Top module, overridden for single-unit trials (SYN_TOP=bb_arrays)
+SYN_TOP ?= bb_l1d
+
+# Design and work folders
+export PLATFORM         = ihp-sg13g2
+export DESIGN_NAME      = $(SYN_TOP)
+export DESIGN_NICKNAME  = $(SYN_TOP)
+export WORK_HOME       ?= $(REPO_DIR)/build/syn
+export FLOW_VARIANT    ?= base
+
+# Sources
+RTL_LIST := $(REPO_DIR)/rtl/bb_l1d.f
+export VERILOG_FILES      = $(foreach file,$(shell sed -e 's://.*::' -e 's:#.*::' $(RTL_LIST)),$(REPO_DIR)/$(file))
+export VERILOG_DEFINES    = -D SYNTHESIS
+export SDC_FILE           = $(SYN_DIR)/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# SRAM macros
+SRAM_DIR    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# List the macro Liberty once more so the slang frontend keeps the macros as black boxes.
+export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
+
+# Timing corners
+export CORNERS = slow fast
+
+# Floorplan
+export DIE_AREA          ?= 0 0 2600 2400
+export CORE_AREA         ?= 20 20 2580 2380
+export MACRO_PLACE_HALO   = 20 20
+export PDN_TCL            = $(SYN_DIR)/pdn.tcl
+export PLACE_DENSITY     ?= 0.60
+
+# Fill with filler cells alone, because the decap cells break rule M1.b of the IHP deck.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8
+
+# Timing repair
+export HOLD_SLACK_MARGIN  = 0.2
+export TNS_END_PERCENT    = 100
