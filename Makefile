@@ -92,6 +92,7 @@ mutants:
 	@bash dv/mutants/run.sh --ci
 
 include syn/synth.mk
+include dv/coverage/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

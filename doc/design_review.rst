@@ -5,7 +5,7 @@ The architecture plan was reviewed before its RTL was written, by reviewers who 
 
 The budgets were recomputed in the same review and showed no fault. These were MSHR, victim entry, S0 and bank occupancy under streaming, bank enables per load, snoop latency and the timing paths.
 
-The Status column is filled in from the test runs.
+The Status column gives the result of the last ``make test`` run, and of ``make model-full`` for the protocol model. The directed cases of the first review are grouped in the test ``review_cases``.
 
 First review
 ------------
@@ -24,68 +24,68 @@ First review
      - The ACK was sent right after the install while merged accesses still waited to replay. The home then snooped the line, and a line held in M (or in O with an Upgrade pending) was answered Invalid without data as if its miss were still outstanding. Two writers resulted, or the only dirty copy was lost.
      - data corruption
      - The ACK is sent when the MSHR retires, after its last replay. The array state decides a snoop whenever the line is valid, and a snoop that invalidates the line reports it to the line's MSHR.
-     - ``review_ack_at_retire``, ``review_ack_at_retire_owned``
-     - not yet run
+     - ``review_cases`` (store miss with merged loads, and an O line with a pending Upgrade, each with a peer's ReadUnique queued behind it)
+     - passes
    * - 2
      - A load that missed with no MSHR free went into a one-entry replay register, while a younger store to the same dword, accepted in the same cycle, went into the store buffer. The load then returned the younger store's data. Two diversions in a row also overflowed the register.
      - ordering violation, deadlock
      - The replay register became a two-entry in-order queue. The core op in S0 follows a diverted op into the queue, ready is low when the queue will hold an op, and the replays of an MSHR stay in that MSHR.
-     - ``review_replay_order``, ``review_partial_overlap_snoop``
-     - not yet run
+     - ``review_cases`` (all MSHRs busy, then a load and a store to one dword), ``store_buffer`` (partial overlap)
+     - passes, but two partial-overlap loads with a snoop between them are not tested yet
    * - 3
      - The install overlaid every merged store, including a store younger than a merged load that was still waiting, and that load returned the younger value.
      - ordering violation
      - The install overlays only the stores older than the oldest unanswered merged load, and the rest replay in order. A load replayed by its MSHR skips the store buffer check.
-     - ``review_store_load_store_merge``
-     - not yet run
+     - ``review_cases`` (store, load, store to one dword of a missing line)
+     - passes
    * - 4
      - Two harts ran the same LR/SC loop on a line that missed. The peer's snoop always arrived between the LR and the SC, so neither SC succeeded.
      - livelock
      - The ACK of a fill that an LR caused is held until the SC leaves S2, another atomic is accepted or 32 cycles pass. The home keeps the line meanwhile, and no snoop is delayed.
      - ``review_lr_sc_contention``
-     - not yet run
+     - passes
    * - 5
      - A load that waited for a victim entry was accepted before POWER_DOWN and allocated an MSHR after the walk had passed its set. Detach could also overtake the last writebacks on REQ.
      - data corruption
      - The walk starts only when the replay queue, the pipeline, the store buffer and the MSHRs are empty. Detach is sent only when the victim buffer and the MSHRs are empty as well.
      - ``review_flush_with_misses``
-     - not yet run
+     - passes
    * - 6
      - A store to a line in a way that another MSHR had reserved as its victim, with that eviction waiting for a victim entry, allocated an Upgrade. The eviction and install that followed lost the store or installed two lines into one way.
      - data corruption
      - A store, AMO or LR to a line in a reserved victim way waits until the evict op has moved the line out.
-     - ``review_reserved_victim_store``
-     - not yet run
+     - ``review_cases`` (victim buffer full, store to the line in a reserved victim way)
+     - passes
    * - 7
      - Every streamed line read fill buffer port B 12 times (4 load answers and 8 install reads), which held streaming to about 67% of the link.
      - target miss
      - Merged loads are answered from the DAT flit in its arrival cycle, and port B serves the install and the late answers.
-     - ``streaming_bandwidth``
-     - not yet run
+     - ``stream_bandwidth``
+     - passes, 90.8% of the link
    * - 8
      - The home could hold a writeback behind another cache's ACK. Two caches, each with a fill waiting for a victim entry whose writeback waited for the other cache's ACK, deadlocked.
      - deadlock
      - The home must process WriteBackDirty and EvictClean at once, even on an address that it holds for the ACK of any cache.
-     - ``review_writeback_crossing``, protocol model at three addresses (``make model-full``)
-     - not yet run
+     - ``review_writeback_crossing``, ``review_req_credits_writeback``, protocol model at three addresses (``make model-full``)
+     - passes, and the three-address model found no error (5,681,879 states)
    * - 9
      - Store writes, phased reads, S0 claims by snoop and MSHR ops, and snoop bursts collided with accepted loads on a bank or in S0, so hits took 4 cycles or more. A phased read that went through the replay register took until N+4.
      - target miss
      - Phased reads are issued from S1. Store writes yield to reads through a write register that loads bypass, and install and victim bursts pause for reads. Ready is low when S0 is claimed, after a load that reads phased and during a snoop burst.
-     - ``hit_latency_assertion``
-     - not yet run
+     - the load latency assertions of the pipeline checker (``a_core_load_n2``, ``a_core_load_n3``), on in every test
+     - passes
    * - 10
      - The snoop filter figure divided the main tag enables of all snoops by the number of snoops that missed, so snoops that hit counted against it.
      - wrong measurement
      - A flag per snoop records whether its own lookup enabled a main tag macro.
-     - ``snoop_filter_measurement``
-     - not yet run
+     - ``snoop_measure``
+     - passes, 100% of missing snoops
    * - 11
      - Each victim entry is held until its acknowledgement, so streaming beyond the cache sustains at most 4 lines per acknowledgement round trip. With 40-cycle acknowledgements that is about 71% of the link.
      - target miss
      - The home must acknowledge every eviction within 24 cycles, which needs no memory access. The testbench home uses 40 cycles for fills and 16 for eviction acknowledgements, and the figure at 40 cycles is reported as well.
-     - ``streaming_bandwidth``, at both acknowledgement latencies
-     - not yet run
+     - ``stream_bandwidth``, at both acknowledgement latencies
+     - passes at 16 cycles (90.8%), 63.7% reported at 40 cycles
 
 Second review
 -------------
@@ -107,34 +107,34 @@ A second review found six more cases, and their fixes are in the design.
      - data corruption
      - An Upgrade reserves the way of its own line from allocation to retirement, even after a snoop has invalidated the line.
      - ``review_upgrade_way_reserved``
-     - not yet run
+     - passes
    * - 13
      - The held ACK of an LR fill had the same transaction ID as a newer miss in the reused MSHR, so the home could release the wrong line on that ACK.
      - data corruption
      - The ACK carries the line address, and the home matches it by that address.
      - ``review_lr_ack_reuse``
-     - not yet run
+     - passes
    * - 14
      - A snoop that caught the end of a victim copy could stream the first dword of the new line, which the install had already written into the way.
      - data corruption
      - Install writes are held while a snoop op is in S0 or S1 or a snoop burst runs, and a snoop op checks the victim entry again in S1.
      - ``review_snoop_victim_copy_end``
-     - not yet run
+     - passes
    * - 15
      - An error fill sent no ACK, so the home held its address forever.
      - deadlock
      - Every Fill is followed by an ACK, error fills included. The home records no copy for this cache after an error fill.
      - ``review_error_fill_ack``
-     - not yet run
+     - passes
    * - 16
      - Reads that waited at the home for their addresses could take every REQ credit, so no writeback could leave. Two caches that waited on each other's writebacks deadlocked.
      - deadlock
      - The home must return each REQ credit without waiting on any other transaction and park a waiting request in its own table. It must grant at least 9 REQ credits, enough for a whole WriteBackDirty.
      - ``review_req_credits_writeback``
-     - not yet run
+     - passes
    * - 17
      - When the cache and the home left reset in different cycles, the initial credits sent to the end still in reset were lost.
      - deadlock
      - Each end drives a link-up level and returns its initial credits only once the other end is up.
      - ``review_link_up_skew``
-     - not yet run
+     - passes
