@@ -341,6 +341,7 @@ Errors
 Case                                                            Behavior
 =============================================================== =====================================================================
 Fill with ``err``                                               nothing is installed, merged loads respond with ``err``, merged stores are dropped, the ACK is still sent, sticky FILL_ERROR
+AtomicData with ``err``                                         the AMO responds with ``err``, sticky FILL_ERROR
 EvictAck with ``err``                                           the entry is freed, sticky EVICT_ACK_ERROR
 DAT flit that matches no waiting transaction                    dropped, its credit returned, sticky DAT_UNEXPECTED
 SNP while detached                                              answered Invalid, sticky SNOOP_DETACHED

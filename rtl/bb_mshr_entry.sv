@@ -62,6 +62,7 @@ module bb_mshr_entry
     output logic      ack_retire_o,
     output ack_flit_t ack_o,
     input  logic      ack_taken_i,
+    input  logic      ack_sent_i,
 
     // Late answers
     output logic     late_valid_o,
@@ -69,6 +70,7 @@ module bb_mshr_entry
     output dword_t   late_dword_o,
     output core_id_t late_id_o,
     input  logic     late_taken_i,
+    input  logic     late_done_i,
 
     // Install burst
     output logic   install_ready_o,
@@ -94,7 +96,8 @@ module bb_mshr_entry
     PH_UPGRADE    = 4'd5,
     PH_GRANT_OP   = 4'd6,
     PH_REPLAY     = 4'd7,
-    PH_ACK        = 4'd8
+    PH_ACK        = 4'd8,
+    PH_SHARED_OUT = 4'd9
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -156,6 +159,8 @@ module bb_mshr_entry
   slot_mask_t                   wait_d;
   slot_mask_t                   late_q;
   slot_mask_t                   late_d;
+  slot_mask_t                   answering_q;
+  slot_mask_t                   answering_d;
   slot_mask_t                   issued_q;
   slot_mask_t                   issued_d;
 
@@ -273,7 +278,7 @@ module bb_mshr_entry
   end
 
   // Pick the next replay and late answer
-  assign replay_next   = pending & ~issued_q & ~late_q;
+  assign replay_next   = pending & ~issued_q & ~late_q & ~answering_q;
   assign replay_oldest = issued_q & (~issued_q + slot_mask_t'(1));
   assign late_next     = late_q & (~late_q + slot_mask_t'(1));
 
@@ -320,6 +325,7 @@ module bb_mshr_entry
     done_d         = done_q;
     wait_d         = wait_q;
     late_d         = late_q;
+    answering_d    = answering_q;
     issued_d       = issued_q;
     fill_error_o   = 1'b0;
 
@@ -351,7 +357,7 @@ module bb_mshr_entry
       if (dat_err_i) begin
         err_d        = 1'b1;
         done_d       = done_d | (pending & is_store);
-        late_d       = late_d | (pending & ~is_store);
+        late_d       = late_d | (pending & ~is_store & ~answering_q);
         fill_error_o = 1'b1;
         phase_d      = PH_REPLAY;
       end else begin
@@ -362,7 +368,7 @@ module bb_mshr_entry
     // Give up after an error fill
     if (error_finish) begin
       done_d       = done_d | (pending & is_store);
-      late_d       = late_d | (pending & ~is_store & ~late_q);
+      late_d       = late_d | (pending & ~is_store & ~answering_q);
       wait_d       = '0;
       open_d       = 1'b0;
       fill_error_o = 1'b1;
@@ -403,8 +409,11 @@ module bb_mshr_entry
       phase_d = shared_upgrade_q ? PH_SHARED_ACK : PH_REPLAY;
     end
 
-    // Ask for ownership after a shared install
+    // Ask for ownership once the fabric has taken the ACK of the shared fill
     if (phase_q == PH_SHARED_ACK && ack_taken_i) begin
+      phase_d = PH_SHARED_OUT;
+    end
+    if (phase_q == PH_SHARED_OUT && ack_sent_i) begin
       phase_d       = PH_UPGRADE;
       msg_d         = REQ_UPGRADE;
       req_pending_d = 1'b1;
@@ -425,9 +434,15 @@ module bb_mshr_entry
     end
 
     // Answer late loads
+    // A slot stays pending from its read into the answer register until the pipeline takes
+    // the answer, so the entry cannot retire under it.
+    if (late_done_i) begin
+      done_d      = done_d | answering_q;
+      answering_d = '0;
+    end
     if (late_taken_i) begin
-      late_d = late_d & ~late_next;
-      done_d = done_d | late_next;
+      late_d      = late_d & ~late_next;
+      answering_d = answering_d | late_next;
     end
 
     if (line_lost_i) begin
@@ -471,11 +486,12 @@ module bb_mshr_entry
       if (alloc_i.access.op == OP_STORE) begin
         store_dwords_d[addr_dword(alloc_i.access.addr)] = 1'b1;
       end
-      valid_d  = slot_mask_t'(1);
-      done_d   = '0;
-      wait_d   = slot_mask_t'(alloc_i.access.op == OP_LOAD || alloc_atomic);
-      late_d   = '0;
-      issued_d = '0;
+      valid_d     = slot_mask_t'(1);
+      done_d      = '0;
+      wait_d      = slot_mask_t'(alloc_i.access.op == OP_LOAD || alloc_atomic);
+      late_d      = '0;
+      answering_d = '0;
+      issued_d    = '0;
     end
   end
 
@@ -496,6 +512,7 @@ module bb_mshr_entry
       done_q         <= '0;
       wait_q         <= '0;
       late_q         <= '0;
+      answering_q    <= '0;
       issued_q       <= '0;
     end else begin
       phase_q        <= phase_d;
@@ -512,6 +529,7 @@ module bb_mshr_entry
       done_q         <= done_d;
       wait_q         <= wait_d;
       late_q         <= late_d;
+      answering_q    <= answering_d;
       issued_q       <= issued_d;
     end
   end
@@ -670,7 +688,7 @@ module bb_mshr_entry
 
   // Install readiness; the file masks it in a cycle that merges into this entry
   assign install_ready_o = (phase_q == PH_MISS) && !atomic_q && all_present && !err_q &&
-                           (evict_q == EV_OUT) && (late_q == '0);
+                           (evict_q == EV_OUT) && (late_q == '0) && (answering_q == '0);
 
   assign slot_valid_o = valid_q;
   assign slot_done_o = done_q;

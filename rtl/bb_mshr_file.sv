@@ -137,7 +137,9 @@ module bb_mshr_file
   mshr_mask_t                                      line_lost;
   mshr_mask_t                                      req_taken;
   mshr_mask_t                                      ack_taken;
+  mshr_mask_t                                      ack_sent;
   mshr_mask_t                                      late_taken;
+  mshr_mask_t                                      late_done;
   mshr_mask_t                                      install_ready;
   mshr_mask_t                                      install_start;
   mshr_mask_t                                      install_done;
@@ -151,6 +153,9 @@ module bb_mshr_file
   logic                                            dat_is_grant;
   logic                                            dat_is_atomic;
   dword_t                                          dat_beat;
+  logic                                            dat_mshr;
+  logic                                            dat_fill_row;
+  logic                                            dat_row_write;
   logic                                            dat_fill_ok;
   logic                                            dat_grant_ok;
   logic                                            dat_atomic_ok;
@@ -206,6 +211,8 @@ module bb_mshr_file
   // Acknowledgement register and the held LR acknowledgement
   logic                                            ack_valid_q;
   ack_flit_t                                       ack_q;
+  logic                                            ack_shared_q;
+  mshr_id_t                                        ack_owner_q;
   logic                                            ack_free;
   logic                                            held_valid_q;
   ack_flit_t                                       held_q;
@@ -280,11 +287,13 @@ module bb_mshr_file
         .ack_retire_o     (entry_ack_retire[k]),
         .ack_o            (entry_ack[k]),
         .ack_taken_i      (ack_taken[k]),
+        .ack_sent_i       (ack_sent[k]),
         .late_valid_o     (entry_late_valid[k]),
         .late_err_o       (entry_late_err[k]),
         .late_dword_o     (entry_late_dword[k]),
         .late_id_o        (entry_late_id[k]),
         .late_taken_i     (late_taken[k]),
+        .late_done_i      (late_done[k]),
         .install_ready_o  (entry_install_ready[k]),
         .install_start_i  (install_start[k]),
         .install_beat_i   (install_read_beat),
@@ -358,15 +367,24 @@ module bb_mshr_file
   assign dat_is_grant = fab_mshr_dat_i.msg == DAT_UPGRADE_GRANT;
   assign dat_is_atomic = !AMO_EN && (fab_mshr_dat_i.msg == DAT_ATOMIC_DATA);
   assign dat_beat = dat_is_fill ? fab_mshr_dat_i.beat : '0;
+  assign dat_mshr = fab_mshr_dat_valid_i && !fab_mshr_dat_i.txn[MSHR_ID_W];
 
-  assign dat_fill_ok   = dat_is_fill && entry_expect_fill[dat_id] &&
-                         !entry_present[dat_id][fab_mshr_dat_i.beat];
-  assign dat_grant_ok = dat_is_grant && entry_expect_grant[dat_id];
+  // Write the fill buffer
+  // A Fill may arrive in the same cycle as the snoop that takes the line of an Upgrade. The
+  // row is written for every waiting Upgrade, and the loss pulse, which comes late from S1,
+  // only decides whether the entry takes the flit, so it stays off the write enable and the
+  // answer path.
+  assign dat_fill_row = dat_is_fill && (entry_expect_fill[dat_id] || entry_expect_grant[dat_id]) &&
+                        !entry_present[dat_id][fab_mshr_dat_i.beat];
   assign dat_atomic_ok = dat_is_atomic && entry_expect_atomic[dat_id];
-  assign dat_accept    = fab_mshr_dat_valid_i && !fab_mshr_dat_i.txn[MSHR_ID_W] &&
-                         (dat_fill_ok || dat_grant_ok || dat_atomic_ok);
+  assign dat_row_write = dat_mshr && (dat_fill_row || dat_atomic_ok);
+
+  // Accept the flit
+  assign dat_fill_ok = dat_fill_row && (entry_expect_fill[dat_id] || line_lost[dat_id]);
+  assign dat_grant_ok = dat_is_grant && entry_expect_grant[dat_id] && !line_lost[dat_id];
+  assign dat_accept = dat_mshr && (dat_fill_ok || dat_grant_ok || dat_atomic_ok);
   assign dat_write = dat_accept && !dat_is_grant;
-  assign dat_answer = dat_write && entry_answer_valid[dat_id][dat_beat];
+  assign dat_answer = dat_row_write && entry_answer_valid[dat_id][dat_beat];
 
   always_comb begin
     dat_data             = '0;
@@ -383,7 +401,7 @@ module bb_mshr_file
       .WIDTH(DATA_W)
   ) u_fill_buffer (
       .clk_i    (clk_i),
-      .wr_req_i (dat_write),
+      .wr_req_i (dat_row_write),
       .wr_addr_i({dat_id, dat_beat}),
       .wr_data_i(fab_mshr_dat_i.data),
       .rd_req_i (portb_read),
@@ -405,20 +423,24 @@ module bb_mshr_file
   end
 
   assign answer_fire = answer_valid_q && !dat_answer && lsu_mshr_rsp_ready_i;
-  assign answer_hold = answer_valid_q && answer_portb_q && !answer_fire;
+  assign answer_hold = answer_valid_q && answer_portb_q;
 
   // Start a late answer
   // A late answer owns port B from its read until the pipeline takes it, so neither side
-  // reads while the other still has data on the port.
+  // reads while the other still has data on the port. The next answer starts only once the
+  // register is empty, to keep the late ready input away from the port B address.
   assign late_any = entry_late_valid != '0;
   assign late_id = round_robin(entry_late_valid, late_last_q);
-  assign answer_load = late_any && (!answer_valid_q || answer_fire) &&
+  assign answer_load = late_any && !answer_valid_q &&
                        (entry_late_err[late_id] || !install_portb_hold);
   assign answer_read = answer_load && !entry_late_err[late_id];
 
+  // Tell the entries which answer was read and which one was taken
   always_comb begin
     late_taken = '0;
+    late_done = '0;
     late_taken[late_id] = answer_load;
+    late_done[late_last_q] = answer_fire;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -593,17 +615,22 @@ module bb_mshr_file
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_valid_q <= 1'b0;
-      ack_q       <= '0;
-      ack_last_q  <= '0;
+      ack_valid_q  <= 1'b0;
+      ack_q        <= '0;
+      ack_shared_q <= 1'b0;
+      ack_owner_q  <= '0;
+      ack_last_q   <= '0;
     end else begin
       if (held_to_ack || (ack_entry && !held_capture) || fab_mshr_ack_ready_i) begin
         ack_valid_q <= held_to_ack || (ack_entry && !held_capture);
       end
       if (held_to_ack) begin
-        ack_q <= held_q;
+        ack_q        <= held_q;
+        ack_shared_q <= 1'b0;
       end else if (ack_entry && !held_capture) begin
-        ack_q <= entry_ack[ack_id];
+        ack_q        <= entry_ack[ack_id];
+        ack_shared_q <= !entry_ack_retire[ack_id];
+        ack_owner_q  <= ack_id;
       end
       if (ack_entry) begin
         ack_last_q <= ack_id;
@@ -632,6 +659,12 @@ module bb_mshr_file
         held_release_q <= 1'b1;
       end
     end
+  end
+
+  // Release the Upgrade of a shared fill once the fabric takes its ACK
+  always_comb begin
+    ack_sent = '0;
+    ack_sent[ack_owner_q] = ack_valid_q && ack_shared_q && fab_mshr_ack_ready_i;
   end
 
   assign mshr_fab_ack_valid_o = ack_valid_q;

@@ -40,6 +40,7 @@ module bb_mshr_file_checker
     input set_t       [MSHRS-1:0]                 entry_set,
     input way_t       [MSHRS-1:0]                 entry_way,
     input logic       [MSHRS-1:0]                 entry_expect_fill,
+    input logic       [MSHRS-1:0]                 entry_expect_grant,
     input logic       [MSHRS-1:0]                 entry_expect_atomic,
     input logic       [MSHRS-1:0][    DWORDS-1:0] entry_present,
     input logic       [MSHRS-1:0][MSHR_SLOTS-1:0] entry_slot_valid,
@@ -48,13 +49,23 @@ module bb_mshr_file_checker
     input logic       [MSHRS-1:0]                 entry_ack_retire,
     input logic       [MSHRS-1:0]                 alloc_valid,
     input logic       [MSHRS-1:0]                 ack_taken,
+    input logic       [MSHRS-1:0]                 entry_req_valid,
+    input req_flit_t  [MSHRS-1:0]                 entry_req,
 
     // Fill buffer and op register
     input logic                       dat_write,
+    input logic                       dat_row_write,
     input logic                       dat_is_fill,
     input mshr_id_t                   dat_id,
     input dword_t                     dat_beat,
     input logic     [MSHR_SLOT_W-1:0] op_slot_q,
+
+    // Late answer and acknowledgement registers
+    input logic     answer_valid_q,
+    input mshr_id_t late_last_q,
+    input logic     ack_valid_q,
+    input logic     ack_shared_q,
+    input mshr_id_t ack_owner_q,
 
     // Held acknowledgement
     input logic                     held_valid_q,
@@ -161,9 +172,13 @@ module bb_mshr_file_checker
   // Fill flits
   a_fill_row_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dat_write |-> entry_active[dat_id] &&
-      (dat_is_fill ? entry_expect_fill[dat_id] && !entry_present[dat_id][dat_beat]
+    dat_row_write |-> entry_active[dat_id] &&
+      (dat_is_fill ? (entry_expect_fill[dat_id] || entry_expect_grant[dat_id]) &&
+                     !entry_present[dat_id][dat_beat]
                    : entry_expect_atomic[dat_id]));
+
+  a_fill_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dat_write |-> dat_row_write);
 
   for (genvar k = 0; k < MSHRS; k++) begin : g_entry
 
@@ -210,11 +225,22 @@ module bb_mshr_file_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ack_taken[k] && entry_ack_retire[k] |-> !entry_active_next[k]);
 
+    // The Upgrade after a shared fill waits until the fabric has taken the ACK
+    a_upgrade_after_ack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_req_valid[k] && entry_req[k].msg == REQ_UPGRADE |->
+        !(ack_valid_q && ack_shared_q && ack_owner_q == mshr_id_t'(k)));
+
     // Retirement
     a_retire_done :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_active[k] && !entry_active_next[k] |->
         (entry_slot_valid[k] & ~entry_slot_done[k]) == '0 && entry_slot_issued[k] == '0);
+
+    a_retire_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_active[k] && !entry_active_next[k] |->
+        !(answer_valid_q && late_last_q == mshr_id_t'(k)));
 
     for (genvar j = k + 1; j < MSHRS; j++) begin : g_pair
       a_one_entry_per_line :
@@ -275,6 +301,7 @@ bind bb_mshr_file bb_mshr_file_checker u_checker (
     .entry_set                (entry_set),
     .entry_way                (entry_way),
     .entry_expect_fill        (entry_expect_fill),
+    .entry_expect_grant       (entry_expect_grant),
     .entry_expect_atomic      (entry_expect_atomic),
     .entry_present            (entry_present),
     .entry_slot_valid         (entry_slot_valid),
@@ -283,11 +310,19 @@ bind bb_mshr_file bb_mshr_file_checker u_checker (
     .entry_ack_retire         (entry_ack_retire),
     .alloc_valid              (alloc_valid),
     .ack_taken                (ack_taken),
+    .entry_req_valid          (entry_req_valid),
+    .entry_req                (entry_req),
     .dat_write                (dat_write),
+    .dat_row_write            (dat_row_write),
     .dat_is_fill              (dat_is_fill),
     .dat_id                   (dat_id),
     .dat_beat                 (dat_beat),
     .op_slot_q                (op_slot_q),
+    .answer_valid_q           (answer_valid_q),
+    .late_last_q              (late_last_q),
+    .ack_valid_q              (ack_valid_q),
+    .ack_shared_q             (ack_shared_q),
+    .ack_owner_q              (ack_owner_q),
     .held_valid_q             (held_valid_q),
     .held_release_q           (held_release_q),
     .held_count_q             (held_count_q),

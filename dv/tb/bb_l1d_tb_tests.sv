@@ -882,6 +882,24 @@ package bb_l1d_tb_tests_pkg;
       end
     endtask
 
+    // Poll STATUS back to back until it reads a value, and collect every bit it showed
+    task watch_status(bit [31:0] expected, int unsigned limit, string what, output bit [31:0] seen);
+      bit [31:0]       data;
+      longint unsigned start;
+      start = env.now;
+      seen = '0;
+      forever begin
+        read_reg(REG_STATUS, data);
+        seen |= data;
+        if (data == expected) break;
+        if (env.now - start > limit) begin
+          tb_log::fail($sformatf("%s: STATUS still reads %h after %0d cycles, expected %h", what, data,
+                       limit, expected));
+          break;
+        end
+      end
+    endtask
+
     // registers: map, access errors, commands and sticky errors
     task registers();
       bit [31:0] data;
@@ -1059,6 +1077,7 @@ package bb_l1d_tb_tests_pkg;
     task power_down();
       core_access access;
       int unsigned responses_before;
+      bit [31:0] seen;
       bring_up();
       cfg.peer_percent = 10;
       for (int round = 0; round < 2; round++) begin
@@ -1069,7 +1088,9 @@ package bb_l1d_tb_tests_pkg;
         write_reg(REG_CMD, CMD_POWER_DOWN);
         env.core.paused = 1'b1;
         env.core.stream_remaining = 0;
-        wait_status(STATUS_DETACHED, 10000, "power-down");
+        watch_status(STATUS_DETACHED, 10000, "power-down", seen);
+        tb_log::check((seen & STATUS_FLUSHING) != 0, "STATUS never read FLUSHING during power-down");
+        tb_log::check((seen & STATUS_DETACHING) != 0, "STATUS never read DETACHING during power-down");
         tb_log::check(vif.pwr_down_ready, "power-down-ready low after DetachAck");
         tb_log::check(!env.home.core_attached, "home did not see Detach");
         env.stop_peers();

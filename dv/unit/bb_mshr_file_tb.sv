@@ -1054,10 +1054,14 @@ module bb_mshr_file_tb #(
         m.waiting_response = 1'b0;
       end
       default: begin
+        // An AtomicData with err answers with err and zero data and sets FILL_ERROR
         m.atomic_seen      = 1'b1;
-        m.atomic_data      = dat.data;
+        m.atomic_data      = dat.err ? '0 : dat.data;
         m.atomic_err       = dat.err;
         m.waiting_response = 1'b0;
+        if (dat.err) begin
+          fill_error_windows.push_back(cycle);
+        end
       end
     endcase
   endfunction
