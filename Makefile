@@ -93,6 +93,7 @@ mutants:
 
 include syn/synth.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

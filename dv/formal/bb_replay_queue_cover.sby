@@ -1,0 +1,16 @@
+[options]
+mode cover
+timeout 300
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang bb_l1d_pkg.sv bb_replay_queue.sv bb_replay_queue_formal.sv --top bb_replay_queue_formal
+prep -top bb_replay_queue_formal
+
+[files]
+../../rtl/bb_l1d_pkg.sv
+../../rtl/bb_replay_queue.sv
+bb_replay_queue_formal.sv

@@ -1,0 +1,15 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang bb_l1d_pkg.sv bb_store_buffer.sv bb_store_buffer_formal.sv --top bb_store_buffer_formal
+prep -top bb_store_buffer_formal
+
+[files]
+../../rtl/bb_l1d_pkg.sv
+../../rtl/bb_store_buffer.sv
+bb_store_buffer_formal.sv
