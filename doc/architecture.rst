@@ -141,7 +141,7 @@ Access pipeline
 Op sources
 ~~~~~~~~~~
 
-S0 takes one op per cycle from the highest-priority source that has one (``pipe_src_e``).
+S0 takes one op per cycle. In a cycle where core ready was given, S0 belongs to the core whether or not a request arrives, and only a store drain can take a slot that the core leaves unused. This keeps every other grant independent of the core's valid, which arrives 3.75 ns into the cycle. Every other source therefore waits for a cycle with ready low, and ready is lowered one cycle ahead whenever one of them has an op (a snoop op is announced by ``snp_lsu_op_soon_o`` in the cycle before it is valid). In a cycle with ready low, S0 takes the highest-priority source that has an op (``pipe_src_e``).
 
 ======== ================== =============== =====================================================
 Priority Source             ``pipe_src_e``  Ops
@@ -149,10 +149,9 @@ Priority Source             ``pipe_src_e``  Ops
 1        snoop controller   ``SRC_SNOOP``   snoop op
 2        MSHR file          ``SRC_MSHR``    evict, install, grant and replay ops
 3        replay queue       ``SRC_REPLAY``  a core op that could not finish in S1
-4        forced store drain ``SRC_FORCED``  store buffer head while the buffer is full, or before a FENCE or atomic
-5        core request       ``SRC_CORE``    load, LR, SC, AMO, FENCE
-6        store drain        ``SRC_DRAIN``   store buffer head
-7        flush walker       ``SRC_FLUSH``   flush op for one set
+4        store drain        ``SRC_FORCED``, store buffer head (forced while the buffer is full, or before a FENCE or atomic)
+                            ``SRC_DRAIN``
+5        flush walker       ``SRC_FLUSH``   flush op for one set
 ======== ================== =============== =====================================================
 
 A core store is written into the store buffer and reaches the arrays only when it drains.
@@ -280,7 +279,7 @@ The set of the prediction comes from a core input and arrives late in the cycle.
 Store buffer and RVWMO
 ----------------------
 
-The store buffer holds aligned dwords with their strobes, one entry per dword. A store coalesces into the entry of its dword, unless that entry is draining, in which case the store waits. Entries drain oldest first through the pipeline as store drain ops. A drain that hits in M or E writes the bank. A drain to a line in S, O or I is handed to the MSHR file (merge, Upgrade or ReadUnique), and the entry is freed. The buffer drains with priority over the core (``SRC_FORCED``) while it is full and before a FENCE or an atomic.
+The store buffer holds aligned dwords with their strobes, one entry per dword. A store coalesces into the entry of its dword, unless that entry is draining, in which case the store waits. Entries drain oldest first through the pipeline as store drain ops. A drain that hits in M or E writes the bank. A drain to a line in S, O or I is handed to the MSHR file (merge, Upgrade or ReadUnique), and the entry is freed. While the buffer is full, and before a FENCE or an atomic, ready stays low so that the buffer drains (``SRC_FORCED``).
 
 A store that merges into the head entry in the cycle that the head is issued is missing from the drain op. That entry is kept when its drain is done and drains once more.
 

@@ -50,7 +50,9 @@ module bb_fabric_port_checker
     input logic                ack_accept,
     input logic [CREDIT_W-1:0] req_credit_count,
     input logic [CREDIT_W-1:0] srsp_credit_count,
-    input logic [CREDIT_W-1:0] ack_credit_count
+    input logic [CREDIT_W-1:0] ack_credit_count,
+    input logic [$clog2(DAT_CREDITS+1)-1:0] dat_init_left_q,
+    input logic [$clog2(SNP_CREDITS+1)-1:0] snp_init_left_q
 );
 
   localparam int unsigned CREDIT_MAX = (1 << CREDIT_W) - 1;
@@ -266,6 +268,39 @@ module bb_fabric_port_checker
   a_home_snp_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       home_fab_snp_valid_i |-> (snp_outstanding_q + tally_t'(fab_home_snp_credit_o)) != '0);
+
+  // Count snoops taken but not answered, and quiet DAT cycles
+  tally_t snp_pending_q;
+  logic [2:0] dat_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_pending_q <= '0;
+      dat_quiet_q   <= '0;
+    end else begin
+      snp_pending_q <= snp_pending_q + tally_t'(fab_snp_valid_o) - tally_t'(snp_fab_credit_i);
+      if (!both_up || (home_fab_dat_valid_i && link_up_q)) begin
+        dat_quiet_q <= '0;
+      end else if (dat_quiet_q != '1) begin
+        dat_quiet_q <= dat_quiet_q + 1'b1;
+      end
+    end
+  end
+
+  // Check that exactly the initial credits are out after link-up
+  a_dat_credits_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) home_fab_link_up_i |->
+      (dat_outstanding_q + tally_t'(fab_home_dat_credit_o) + tally_t'(dat_init_left_q))
+      == tally_t'(DAT_CREDITS));
+
+  a_snp_credits_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) home_fab_link_up_i |->
+      (snp_outstanding_q + tally_t'(fab_home_snp_credit_o) + snp_pending_q
+      + tally_t'(snp_init_left_q)) == tally_t'(SNP_CREDITS));
+
+  a_dat_initial_given :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dat_quiet_q >= 3'd5) |-> (dat_outstanding_q == tally_t'(DAT_CREDITS)));
 
   // Check the link levels
   a_link_up_after_reset :

@@ -64,6 +64,7 @@ module bb_lsu_checker
     input logic                                   rq_overflow,
     input logic                                   rq_cancel_push,
     input logic      [$clog2(REPLAY_DEPTH+1)-1:0] rq_count,
+    input access_t                                rq_second,
     input logic                                   sb_write_valid,
     input logic                                   sb_write_ready,
     input logic                                   sb_drain_issue,
@@ -171,6 +172,22 @@ module bb_lsu_checker
 
   a_rq_follow_is_second :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s0_follow |=> rq_count == RQ_FULL);
+
+  a_rq_head_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rq_head_valid && !s0_grants[3] && !rq_cancel_push && !s1_divert
+                   |=> rq_head_valid && (rq_head == $past(rq_head)));
+
+  a_rq_second_moves_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s0_grants[3] && (rq_count == RQ_FULL) && !rq_cancel_push && !s1_divert
+                   |=> rq_head_valid && (rq_head == $past(rq_second)));
+
+  a_rq_push_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (rq_cancel_push || s1_divert) && !s0_follow && !s0_grants[3]
+                   && (rq_count == RQ_FULL - 1'b1)
+                   |=> (rq_count == RQ_FULL) && (rq_second == $past(rq_head)));
 
   a_rq_cancel_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_cancel_push && s1_divert));
@@ -300,6 +317,7 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .rq_overflow(rq_overflow),
     .rq_cancel_push(rq_cancel_push),
     .rq_count(u_replay_queue.count_q),
+    .rq_second(u_replay_queue.entry_q[1]),
     .sb_write_valid(sb_write_valid),
     .sb_write_ready(sb_write_ready),
     .sb_drain_issue(sb_drain_issue),

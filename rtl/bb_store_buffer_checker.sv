@@ -280,6 +280,28 @@ module bb_store_buffer_checker
       entry_strb_q
   ));
 
+  // Count written dwords not yet drained
+  logic [COUNT_W-1:0] pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + COUNT_W'(write_accept && (write_match == '0))
+          - COUNT_W'(lsu_sb_drain_done_i && !redrain_q);
+    end
+  end
+
+  a_pending_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy == pending_q);
+
+  // Valid entries run from the head without a gap
+  for (genvar i = 0; i < SB_ENTRIES; i++) begin : g_run
+    a_valid_run :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_valid_q[head_q+SB_ID_W'(i)] == (COUNT_W'(i) < occupancy));
+  end
+
   // Corners worth seeing
   c_write_into_issue :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lsu_sb_drain_issue_i && write_into_head);

@@ -128,6 +128,39 @@ module bb_victim_buffer_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) entry_free[i] |-> entry_sent_q[i]);
   end
 
+  // Mark each entry once its message has gone out
+  logic [VB_ENTRIES-1:0] message_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      message_sent_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < VB_ENTRIES; i++) begin
+        if (vb_fab_req_valid_o && fab_vb_req_ready_i && vb_fab_req_o.last
+            && (vb_fab_req_o.txn == TXN_VB_BASE + txn_id_t'(i))) begin
+          message_sent_q[i] <= 1'b1;
+        end
+        if (!entry_valid_q[i]) begin
+          message_sent_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check one message per entry, of the kind its state needs
+  for (genvar i = 0; i < VB_ENTRIES; i++) begin : g_message
+    a_one_message :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (vb_fab_req_valid_o && (vb_fab_req_o.txn == TXN_VB_BASE + txn_id_t'(i))) |->
+        entry_valid_q[i] && !message_sent_q[i]
+        && (vb_fab_req_o.addr[PADDR_W-1:OFFSET_W] == entry_q[i].line)
+        && ((vb_fab_req_o.msg == REQ_WRITEBACK_DIRTY) == state_dirty(entry_q[i].state)));
+
+    a_free_after_message :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_free[i] |-> message_sent_q[i]);
+  end
+
   // Check allocations
   a_alloc_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

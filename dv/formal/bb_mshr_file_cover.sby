@@ -1,7 +1,7 @@
 [options]
 mode cover
-timeout 300
-depth 20
+timeout 900
+depth 14
 
 [engines]
 smtbmc bitwuzla

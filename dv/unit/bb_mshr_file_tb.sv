@@ -2657,6 +2657,8 @@ module bb_mshr_file_tb #(
   endtask
 
   initial begin
+    // Hold the unit in reset from time zero, because random initial values may start rst_n high
+    rst_n   = 1'b0;
     passed  = 0;
     failed  = 0;
     printed = 0;
