@@ -1073,7 +1073,8 @@ package bb_l1d_tb_tests_pkg;
       env.final_readback();
     endtask
 
-    // power_down: POWER_DOWN in mid-traffic, a snoop while detached, then ATTACH
+    // power_down: POWER_DOWN in mid-traffic, a snoop while detached, then ATTACH, and last a
+    // POWER_DOWN followed by a reset and wake
     task power_down();
       core_access access;
       int unsigned responses_before;
@@ -1117,6 +1118,23 @@ package bb_l1d_tb_tests_pkg;
         wait_done(access);
         env.wait_quiet();
       end
+
+      // Power down, then reset and wake; the home holds every line, so nothing is forgotten
+      tb_log::info("POWER_DOWN, then reset and wake");
+      make_pools(16, 24, 2, 27'hA600);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(rng.range(400, 1200));
+      write_reg(REG_CMD, CMD_POWER_DOWN);
+      env.core.paused = 1'b1;
+      env.core.stream_remaining = 0;
+      wait_status(STATUS_DETACHED, 10000, "power-down before reset");
+      env.stop_peers();
+      env.wait_fabric_quiet();
+      env.assert_reset(rng.range(1, 6));
+      wait (vif.rst_n);
+      env.core.paused = 1'b0;
+      bring_up();
+      env.wait_quiet();
       env.final_readback();
     endtask
 
