@@ -1,0 +1,86 @@
+# Bushbaby-L1D
+
+Bushbaby-L1D is a private L1 data cache for an in-order RV64 core: 32 KiB, 4-way set-associative, 64-byte lines, write-back, kept coherent with MOESI over a credited five-channel fabric port. It is written in SystemVerilog for IHP SG13G2 with SRAM macros and one 80 MHz clock.
+
+```
+            core request/response                          APB
+                     |                                       |
+   +-----------------v-----------------+  close, flush  +----v-----------+
+   | bb_lsu  S0 > S1 > S2              |<-------------->| bb_power_ctrl  |
+   | replay queue, store buffer,       |  idle, done    | registers,     |
+   | LR reservation, AMO ALU           |                | flush walk,    |
+   +--+-----------+-----------+-----^--+                | attach/detach, |
+      |           |           |     | snoop ops         | counters       |
+ +----v-----+ +---v------+ +--v-----+---+ +----------+  +----+-----------+
+ | bb_arrays| | bb_mshr_ | | bb_victim_ | | bb_snoop_|       |
+ | banks,   | | file     | | buffer     | | ctrl     |       |
+ | tags,    | | 8 MSHRs, | | 4 entries  | | dup tags |       |
+ | state    | | fill buf | |            | |          |       |
+ +----------+ +----+-----+ +-----+------+ +----+-----+       |
+                   |             |             |             |
+   +---------------v-------------v-------------v-------------v--------+
+   |                        bb_fabric_port                             |
+   +------+-------------+-------------+-------------+-------------+---+
+         REQ           SNP           SRSP          DAT           ACK
+```
+
+## Features
+
+- 32 KiB, 4 ways, 128 sets, 64-byte lines; four 1024 x 64 data banks, four tag macros and four duplicate tag macros (IHP SRAM macros behind wrappers).
+- Three-stage access pipeline with way prediction: a load that hits responds in 2 cycles with a correct prediction and in 3 with a phased read.
+- 8-entry coalescing store buffer with load forwarding, RVWMO ordering, FENCE.
+- A-extension AMOs executed in the cache on lines in M or E, LR/SC with a reservation and a held fill acknowledgement for forward progress.
+- 8 MSHRs with 4 merged secondary accesses each, hit-under-miss and miss-under-miss, in-order replay, Upgrade after a Shared fill with merged stores.
+- 4-entry victim buffer, snoopable until the home acknowledges each eviction.
+- Duplicate snoop tags answer missing snoops without touching the main arrays.
+- Hardware flush of all 128 sets, power-down with a leave-coherence handshake and rejoin, APB registers, event counters, sticky errors with an interrupt.
+- Build options `AMO_EN` (AMOs sent to the home when 0) and `SNOOP_FILTER_EN` (snoops look up the main tags when 0).
+
+The ports, messages, registers and rules that you need to integrate or verify the block are in `doc/interface.rst`. The inside of the block is described in `doc/architecture.rst`. The register header is `sw/bb_l1d_regs.h`.
+
+## Building and testing
+
+| Command | What it does |
+|---|---|
+| `.ci/run` | the CI entry point: checks the tools, then runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants` |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the default, `AMO_EN=0` and `SNOOP_FILTER_EN=0` builds |
+| `make elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
+| `make test` | the unit and top-level tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values |
+| `make coverage` | line and branch coverage of `rtl/` over the whole test list, with the exclusions of `dv/coverage/exclusions.txt` |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file |
+| `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
+| `make synth`, `make pnr` | synthesis with timing at both corners, and the layout flow, on IHP SG13G2 (outside CI) |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package) and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| data-bank read enables per load, average of the pointer-chase, stack-heavy and streaming programs | at most 1.15 | 0.48 | `make test` (bank_enables) |
+| fill-link utilization, streaming 128 KiB, 40-cycle fills, 16-cycle eviction acks | at least 85% | 90.8% | `make test` (stream_bandwidth) |
+| the same with 40-cycle eviction acks | reported | 63.7% | `make test` (stream_bandwidth) |
+| missing snoops answered with no main tag access | at least 95% | 100% | `make test` (snoop_measure) |
+| maximum snoop latency on a miss | 4 cycles | 2 | `make test` (snoop_measure) |
+| maximum snoop latency with data | 14 cycles | 12 | `make test` (snoop_measure) |
+| line and branch coverage of `rtl/` | 90% each | 99.6%, 98.5% | `make coverage` |
+| protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
+| pipeline model, two accesses per run | no error | no error, 192,374 states | `make model` |
+| protocol model, three addresses | no error | no error, 5,681,879 states | `make model-full` |
+| cells and area after synthesis, macros included | reported | 159,561 cells, 3.62 mm² | `make synth` |
+| worst setup slack at 80 MHz after placement, slow corner | at least 0 ns | −5.54 ns | `make synth`, then the flow's floorplan and place steps |
+| worst setup slack at 80 MHz after placement, fast corner | at least 0 ns | +2.70 ns | as above |
+| worst hold slack after placement, slow and fast corners | at least 0 ns | −0.26 ns, +0.02 ns | as above |
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| 80 MHz is not met at the slow corner | after placement the worst setup slack is −5.54 ns at the slow corner; the failing paths start at the core request valid and at the tag macro outputs and end in the MSHR file's install sequencer and fill-buffer read enable, and the next step is to register the install writes in the arrays and the S1 decisions into the MSHR file |
+| `make pnr` has not been run to the end | floorplan, macro placement, power grid and placement have run; clock tree, routing and the routed checks have not |
+| a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
+| the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
+| the pipeline model is small | `make model` runs it with two accesses per run; with three, the safety checks pass but the liveness check does not finish within five minutes |
+| one review case has no directed test | two partial-overlap loads back to back with a snoop between them (the second half of the first review's second finding) |
+| two mutants are waived | m002 and m027 in `dv/mutants/mutants.tsv`, each with its reason |
