@@ -69,15 +69,14 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur
 | pipeline model, two accesses per run | no error | no error, 192,374 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states | `make model-full` |
 | cells and area after synthesis, macros included | reported | 159,561 cells, 3.62 mm² | `make synth` |
-| worst setup slack at 80 MHz after placement, slow corner | at least 0 ns | −5.54 ns | `make synth`, then the flow's floorplan and place steps |
-| worst setup slack at 80 MHz after placement, fast corner | at least 0 ns | +2.70 ns | as above |
-| worst hold slack after placement, slow and fast corners | at least 0 ns | −0.26 ns, +0.02 ns | as above |
+| worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −5.90 ns (an earlier run of the flow gave −5.54 ns) | `make synth`, then the flow's floorplan and place steps |
+| worst hold slack after placement, before clock tree and hold repair | at least 0 ns | −0.22 ns | as above |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is not met at the slow corner | after placement the worst setup slack is −5.54 ns at the slow corner; the failing paths start at the core request valid and at the tag macro outputs and end in the MSHR file's install sequencer and fill-buffer read enable, and the next step is to register the install writes in the arrays and the S1 decisions into the MSHR file |
+| 80 MHz is not met | after placement the worst setup slack is −5.90 ns (best of two runs −5.54 ns). The failing paths run from the core request valid through the S0 way prediction into the per-bank arbiters, and from there into the victim copy and install write handshakes, the MSHR file's install sequencer and fill-buffer read enable. The fix is to take the copy and install handshakes off the same-cycle bank arbitration (an install write buffer in the arrays and a registered copy grant) |
 | `make pnr` has not been run to the end | floorplan, macro placement, power grid and placement have run; clock tree, routing and the routed checks have not |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
