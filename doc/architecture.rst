@@ -48,10 +48,10 @@ Units
      - core port and its ready flop, stages S0 to S2, the replay queue, the response register, the bank write register, the store buffer, the LR reservation and the AMO ALU stage
    * - Arrays
      - ``bb_arrays``
-     - data banks, tag macros, state, utag and PLRU flops, the per-bank arbiters, the snoop burst reader and the victim copy reader
+     - data banks, tag macros, state, utag and PLRU flops, the per-bank arbiters, the install write queue, the snoop burst reader and the victim copy reader
    * - MSHR file
      - ``bb_mshr_file``, ``bb_mshr_entry``, ``bb_mshr_install``
-     - the MSHRs and their slots, the fill buffer, the install sequencer, the op, REQ and ACK registers and the held LR ACK
+     - the MSHRs and their slots, the fill buffer, the install sequencer, the late answer register, the op, REQ and ACK registers and the held LR ACK
    * - Victim buffer
      - ``bb_victim_buffer``
      - the victim entries, each with a line address, the state at eviction, the set and way, the line data and its flags
@@ -245,7 +245,7 @@ The core response register is loaded from S1 for a predicted hit, from S2 for a 
 Bank access
 ~~~~~~~~~~~
 
-Each data bank has its own fixed-priority arbiter.
+Each data bank has its own fixed-priority arbiter. Its users fall into two groups. The foreground users are the snoop burst and the pipeline's read and write. Their requests are decided by the pipeline in the same cycle and drive the enable, address and write data of the bank directly. The background users are the install write and the victim copy read. Each presents its next beat from a register inside the arrays, and a grant to it only advances that register: the install write queue pops its head, and the copy reader advances its dword count. Every signal that tells another unit about a background user is a flop output of the arrays.
 
 ======== ===================== =================================================================
 Priority User                  Behavior
@@ -253,11 +253,23 @@ Priority User                  Behavior
 1        snoop burst read      never pauses
 2        pipeline read         at most one per cycle over all banks, data in the next cycle
 3        pipeline write        waits in the one-entry bank write register, later loads bypass it
-4        install write         also held while a snoop op is in S0 or S1 or a snoop burst runs
+4        install write         head of the install write queue, held while ``lsu_arr_snoop_hold_i`` is high or a snoop burst runs
 5        victim copy read      pauses for every other user
 ======== ===================== =================================================================
 
 The pipeline never reads a bank that a snoop burst is reading, and the arrays checker asserts it. The read data comes straight from the macro through the way select chosen by the registered way, with no register in between.
+
+The bank write register is the pipeline's own. ``arr_lsu_bank_wr_ready_o`` is high when neither the snoop burst nor a pipeline read takes the bank of the register in that cycle, and it only clears the register's valid flop.
+
+Install write queue
+~~~~~~~~~~~~~~~~~~~
+
+The arrays hold a queue of ``INSTALL_SLOTS`` (4) install beats (``install_beat_t``: MSHR, last flag, way, row and data). The MSHR file pushes a beat with ``mshr_arr_inst_valid_i``. There is no ready, because the MSHR file pushes only into an entry that it has counted as free. The beat at the head writes its bank with every byte enabled when the arbiter grants it, and beats are written in the order in which they were pushed. In the cycle after each bank write, the flop output ``arr_mshr_inst_done_valid_o`` is high for one cycle with the MSHR and the last flag of that beat (``install_done_t``). The queue is emptied by reset.
+
+Victim copy reader
+~~~~~~~~~~~~~~~~~~
+
+The copy reader takes a request when it is idle, so ``arr_vb_copy_ready_o`` is the inverse of its active flop. It reads the 8 dwords of the line from dword 0 whenever its bank is free, and each beat is valid at ``arr_vb_beat_valid_o`` in the cycle after its read. The victim buffer copies one line at a time, so a copy never waits on the cycle that the reader spends idle between two lines.
 
 Way prediction
 --------------
@@ -349,12 +361,14 @@ Fill buffer and early answers
 
 DAT flits reach the MSHR file combinationally from the top input. Each Fill flit is written into fill buffer row ``{MSHR, beat}`` in its arrival cycle, so the beats of a Fill can come in any order. A merged load whose dword arrives, and which no older merged store covers, is answered from the flit in the same cycle. When the pipeline loads the response register in that cycle, the load is answered later from port B instead.
 
-A late answer keeps port B from its read until the pipeline takes the data, so the install sequencer and the late answer never overwrite each other's data on the port.
+A late answer reads port B into the late answer register, a flop stage in the MSHR file, in the cycle after the read. The MSHR file answers the pipeline from the DAT flit or from this register, never from port B directly. ``lsu_mshr_rsp_ready_i`` only clears the register and the entries' answered flags. The next late answer reads port B only while the register is empty by its own flop, so no port B read depends on the response decision of the pipeline in the same cycle. A late answer read has priority over an install read on port B.
 
 Install and replay
 ~~~~~~~~~~~~~~~~~~
 
-Once all 8 dwords are in the fill buffer and the victim is out, the install sequencer reads the line from port B, one dword per cycle, and writes it into the bank of the reserved way with full strobes. When the grant is E or M, it overlays the merged stores that are older than the oldest merged load not yet answered. A younger store is left to replay, because the waiting load must not see it.
+Once all 8 dwords are in the fill buffer and the victim is out, the install sequencer reads the line from port B, one dword per cycle. It overlays the merged stores and pushes each beat into the install write queue of the arrays in the cycle after its read. When the grant is E or M, the overlay holds the merged stores that are older than the oldest merged load not yet answered. A younger store is left to replay, because the waiting load must not see it.
+
+The sequencer counts the free entries of the install write queue. The count starts at ``INSTALL_SLOTS`` after reset, falls by one for every install read of port B and rises by one for every ``arr_mshr_inst_done_valid_i`` pulse. An install read is issued only in a cycle where the count flop is not zero and no late answer reads port B, so every read is decided from flops. An entry is reused three cycles after its bank write (done pulse, read, push), so four entries keep one beat per cycle while the bank is free. The install of a line is complete at the done pulse with the last flag of its MSHR.
 
 The MSHR then issues an install op, which writes the tag and the duplicate tag in S0 and the state, utag and PLRU in S2. After that it issues one replay op for every access still to be done, in slot order and back to back. The pipeline completes every replay that it accepts and reports each with ``lsu_mshr_replay_done_s1_o``.
 
@@ -443,7 +457,7 @@ miss                        Invalid
 
 The second check covers an entry that completed or was freed between the lookup and S1. The state write is made in S2. The array state decides whenever the line is valid in the array, even when an MSHR for the line is active.
 
-While a snoop op is in S0 or S1 (``lsu_arr_snoop_hold_o``) and while a snoop burst runs, the arrays hold every install write. A snoop op may read the old line of a way, including the end of a victim copy, and the install must not write that way under it.
+While a snoop op waits for S0 or is in S0 or S1, and while a snoop burst runs, the arrays hold every install write. A snoop op may read the old line of a way, including the end of a victim copy, and the install must not write that way under it. The hold ``lsu_arr_snoop_hold_o`` is a flop in the pipeline, loaded with ``snp_lsu_op_soon_i`` or ``snp_lsu_op_valid_i``. A snoop op is announced a cycle before it is valid, stays valid until S0 takes it and is in S1 in the cycle after that, so the flop is high in every cycle where a snoop op waits, is in S0 or is in S1. The arrays cover the rest of the burst with the burst reader's own active flop.
 
 Data bursts
 ~~~~~~~~~~~
@@ -637,16 +651,22 @@ The block runs at 80 MHz, a period of 12.5 ns. Every top-level output comes from
      - about 2.5 ns
      - 7.6 ns
      - flop
-   * - fill buffer port B, store overlay, bank write data
+   * - fill buffer port B, store overlay, install write queue
      - fill buffer
      - about 1.5 ns
      - 6.7 ns
-     - bank macro
+     - flop
+   * - install queue head, bank arbiter, bank address and write data
+     - flop
+     - about 3 ns
+     - 3.5 ns
+     - bank macro, 0.8 ns setup
 
 The tightest path is the phased read, at 9.4 ns with the setup. Several rules of the design exist to keep these paths short:
 
 * Only the way select, the forwarding merge and a flop follow a data bank. The AMO ALU has its own stage for this reason.
-* Only a byte mux sits between fill buffer port B and the bank write data.
+* Only a byte mux sits between fill buffer port B and the install write queue.
+* A grant that the arrays compute from a request of another unit, or from the core request, in the same cycle reaches no SRAM pin of another unit, no state machine of another unit and no fabric output. Background bank users and the late answers of the MSHR file wait in registers, and the handshakes between units about them are flop outputs.
 * The DAT flit arrives late in the cycle, so the MSHR file decodes its accept, fill buffer write and answer select from flop outputs of the entries and a few gates.
 * The prediction set is compared with the state write set beside the read mux, as described under Way prediction.
 

@@ -37,6 +37,8 @@ package bb_l1d_pkg;
   localparam int unsigned REPLAY_DEPTH = 2;
   localparam int unsigned FILL_ROWS = MSHRS * DWORDS;
   localparam int unsigned FILL_ROW_W = MSHR_ID_W + DWORD_W;
+  localparam int unsigned INSTALL_SLOTS = 4;
+  localparam int unsigned INSTALL_SLOT_W = 2;
 
   // Core port
   localparam int unsigned CORE_ID_W = 6;
@@ -308,6 +310,21 @@ package bb_l1d_pkg;
     data_t     data;
     strb_t     strb;
   } bank_wr_t;
+
+  // Install beat for the install write queue, with the line data and older stores merged
+  typedef struct packed {
+    mshr_id_t  id;
+    logic      last;
+    way_t      way;
+    bank_row_t row;
+    data_t     data;
+  } install_beat_t;
+
+  // Install beat written to its bank
+  typedef struct packed {
+    mshr_id_t id;
+    logic     last;
+  } install_done_t;
 
   // Line burst read request and its beats
   typedef struct packed {
