@@ -234,6 +234,7 @@ Core ready
 * the load now in S0 will read its bank in S1 (a phased read)
 * a snoop burst runs
 * an atomic or FENCE is in progress
+* the late answer register of the MSHR file holds an answer (``mshr_lsu_rsp_pending_i``), so that the answer reaches the response register within three cycles
 
 These rules keep every accepted load that hits on its fixed latency, because nothing else can take S0 or the bank that it needs.
 
@@ -259,7 +260,7 @@ Priority User                  Behavior
 
 The pipeline never reads a bank that a snoop burst is reading, and the arrays checker asserts it. The read data comes straight from the macro through the way select chosen by the registered way, with no register in between.
 
-The bank write register is the pipeline's own. ``arr_lsu_bank_wr_ready_o`` is high when neither the snoop burst nor a pipeline read takes the bank of the register in that cycle, and it only clears the register's valid flop.
+The bank write register is the pipeline's own. ``arr_lsu_bank_wr_ready_o`` is high when neither the snoop burst nor a pipeline read takes the bank of the register in that cycle, and it only clears the register's valid flop. S0 issues no op that can write a bank (a store drain, an SC, an AMO or an MSHR store replay) while the register is valid or a write is on its way to it from S1, S2 or the AMO stage, so a second write never finds the register full.
 
 Install write queue
 ~~~~~~~~~~~~~~~~~~~
@@ -392,7 +393,7 @@ A snoop can still invalidate the line between the ACK and the grant. The snoop o
 Error fill
 ~~~~~~~~~~
 
-A Fill is an error fill when any of its flits has ``err`` set. Nothing is installed, the merged loads are answered with ``err`` set, the merged stores are dropped and ``fill_error`` is raised. The way is released, and the ACK is still sent so that the home can release the address.
+A Fill is an error fill when any of its flits has ``err`` set. Nothing is installed, the merged loads are answered with ``err`` set, the merged stores are dropped and ``fill_error`` is raised. The ACK is still sent so that the home can release the address. The MSHR retires, and so releases its way, only once its evict op is no longer in flight and a dirty victim has been copied out. Otherwise a later miss could take the way and install over the old line before the copy has read it.
 
 Held LR ACK
 ~~~~~~~~~~~
@@ -458,6 +459,8 @@ miss                        Invalid
 The second check covers an entry that completed or was freed between the lookup and S1. The state write is made in S2. The array state decides whenever the line is valid in the array, even when an MSHR for the line is active.
 
 While a snoop op waits for S0 or is in S0 or S1, and while a snoop burst runs, the arrays hold every install write. A snoop op may read the old line of a way, including the end of a victim copy, and the install must not write that way under it. The hold ``lsu_arr_snoop_hold_o`` is a flop in the pipeline, loaded with ``snp_lsu_op_soon_i`` or ``snp_lsu_op_valid_i``. A snoop op is announced a cycle before it is valid, stays valid until S0 takes it and is in S1 in the cycle after that, so the flop is high in every cycle where a snoop op waits, is in S0 or is in S1. The arrays cover the rest of the burst with the burst reader's own active flop.
+
+A snoop burst never pauses, so it must not start on a bank that still owes a write to the line. S0 therefore does not take a snoop op while the bank write register holds a write to its set (and to its way, when the way is known), while S1 holds a store drain, SC or AMO write to its line, or while the AMO stage holds an AMO to its line. The write reaches its bank first, and the burst reads the new data.
 
 Data bursts
 ~~~~~~~~~~~
@@ -656,13 +659,13 @@ The block runs at 80 MHz, a period of 12.5 ns. Every top-level output comes from
      - about 1.5 ns
      - 6.7 ns
      - flop
-   * - install queue head, bank arbiter, bank address and write data
-     - flop
-     - about 3 ns
-     - 3.5 ns
+   * - pipeline read decision, bank arbiter, bank address, enable and write data of any user
+     - tag macro (phased read)
+     - about 3.8 ns
+     - 8.9 ns
      - bank macro, 0.8 ns setup
 
-The tightest path is the phased read, at 9.4 ns with the setup. Several rules of the design exist to keep these paths short:
+The tightest path is the phased read through the bank input mux, at about 9.7 ns with the setup. Every user of a bank shares that mux, so an install write or a copy read settles at the bank as late as a phased read does. Several rules of the design exist to keep these paths short:
 
 * Only the way select, the forwarding merge and a flop follow a data bank. The AMO ALU has its own stage for this reason.
 * Only a byte mux sits between fill buffer port B and the install write queue.
