@@ -362,7 +362,7 @@ Fill buffer and early answers
 
 DAT flits reach the MSHR file combinationally from the top input. Each Fill flit is written into fill buffer row ``{MSHR, beat}`` in its arrival cycle, so the beats of a Fill can come in any order. A merged load whose dword arrives, and which no older merged store covers, is answered from the flit in the same cycle. When the pipeline loads the response register in that cycle, the load is answered later from port B instead.
 
-A late answer reads port B into the late answer register, a flop stage in the MSHR file, in the cycle after the read. The MSHR file answers the pipeline from the DAT flit or from this register, never from port B directly. ``lsu_mshr_rsp_ready_i`` only clears the register and the entries' answered flags. The next late answer reads port B only while the register is empty by its own flop, so no port B read depends on the response decision of the pipeline in the same cycle. A late answer read has priority over an install read on port B.
+A late answer reads port B into the late answer register, a flop stage in the MSHR file, in the cycle after the read. The MSHR file answers the pipeline from the DAT flit or from this register, never from port B directly. ``lsu_mshr_rsp_ready_i`` only clears the register and the entries' answered flags. The next late answer reads port B only while the register is empty by its own flop and no late answer read was issued in the previous cycle, because that read's data is still on its way into the register. No port B read therefore depends on the response decision of the pipeline in the same cycle, and late answers take port B at most every other cycle. A late answer read has priority over an install read on port B.
 
 Install and replay
 ~~~~~~~~~~~~~~~~~~
