@@ -8,6 +8,8 @@ const
   SB_COUNT: 2;
   RQ_COUNT: 2;
   BURST_TAIL: 1;
+  -- Two entries, because one-beat installs from two MSHRs never fill more
+  INSTALL_SLOTS: 2;
   CORE_OPS: 2;
   PEER_STORES: 1;
 
@@ -24,6 +26,8 @@ type
   RqIndex: 0..RQ_COUNT-1;
   RqCount: 0..RQ_COUNT;
   BurstCount: 0..BURST_TAIL;
+  QueueIndex: 0..INSTALL_SLOTS-1;
+  QueueCount: 0..INSTALL_SLOTS;
 
   LineState: enum {I, S, E, O, M};
   Kind: enum {Load, Store};
@@ -33,9 +37,9 @@ type
   ResponseKind: enum {NoResponse, RspOwnedData, RspShared, RspInvalidData, RspInvalid};
   RequestKind: enum {ReadShared, ReadUnique, Upgrade};
   EvictResult: enum {EvictEmpty, EvictClean, EvictDirty, EvictRetry};
-  MshrPhase: enum {Idle, Miss, UpgradeWait, InstallOp, SharedAck, GrantOp, Replay, AckWait};
+  MshrPhase: enum {Idle, Miss, UpgradeWait, Installing, InstallOp, SharedAck, GrantOp, Replay, AckWait};
   VictimPhase: enum {VictimNeed, VictimWait, VictimCopy, VictimOut};
-  SlotStatus: enum {SlotPending, SlotWait, SlotLate, SlotIssued, SlotDone};
+  SlotStatus: enum {SlotPending, SlotWait, SlotLate, SlotAnswer, SlotIssued, SlotDone};
   SnoopPhase: enum {SnpIdle, SnpArrive, SnpRead, SnpLookup, SnpOp, SnpBusy};
   DatKind: enum {NoDat, DatFill, DatGrant};
   Directory: enum {DirNone, DirShared, DirOwner};
@@ -129,6 +133,7 @@ type
     way: Way;
     sent: boolean;
     live: boolean;
+    copying: boolean;
   end;
 
   SnoopCtrl: record
@@ -148,6 +153,30 @@ type
     kind: DatKind;
     mshr: MshrId;
     grant: LineState;
+    data: Value;
+  end;
+
+  InstallBeat: record
+    mshr: MshrId;
+    way: Way;
+    data: Value;
+  end;
+
+  MshrPulse: record
+    valid: boolean;
+    mshr: MshrId;
+  end;
+
+  CopyBeat: record
+    valid: boolean;
+    victim: VictimId;
+    data: Value;
+  end;
+
+  LateAnswer: record
+    valid: boolean;
+    mshr: MshrId;
+    slot: SlotIndex;
     data: Value;
   end;
 
@@ -173,12 +202,25 @@ var
   sbCount: SbCount;
   sbInflight: boolean;
   sbRedrain: boolean;
+  snoopHold: boolean;
+
+  -- install write queue and victim copy reader in the arrays
+  installQueue: array[QueueIndex] of InstallBeat;
+  installCount: QueueCount;
+  installDone: MshrPulse;
+  copyActive: boolean;
+  copyVictim: VictimId;
+  copyBeat: CopyBeat;
 
   -- MSHR file, victim buffer, snoop controller
   mshr: array[MshrId] of Mshr;
   opReg: MshrOp;
   opLast: MshrId;
   opLock: boolean;
+  installFree: QueueCount;
+  installRead: MshrPulse;
+  lateRead: LateAnswer;
+  lateAnswer: LateAnswer;
   victim: array[VictimId] of Victim;
   snp: SnoopCtrl;
 
@@ -392,6 +434,24 @@ begin
   dat.kind := NoDat;
 end;
 
+procedure ClearPulse(var pulse: MshrPulse);
+begin
+  undefine pulse;
+  pulse.valid := false;
+end;
+
+procedure ClearLate(var late: LateAnswer);
+begin
+  undefine late;
+  late.valid := false;
+end;
+
+procedure ClearCopyBeat();
+begin
+  undefine copyBeat;
+  copyBeat.valid := false;
+end;
+
 procedure SendResponse(kind: ResponseKind; a: Address);
 begin
   assert srsp.kind = NoResponse "SRSP sent over an unanswered response";
@@ -518,11 +578,17 @@ var
   -- banks
   busy: array[Way] of boolean;
   wrFire: boolean;
-  snoopHold: boolean;
-  installM: MshrId;
-  installGo: boolean;
+  headGo: boolean;
   copyDone: boolean;
   copyWay: Way;
+  copyTake: boolean;
+  copyTakeId: VictimId;
+  readGo: boolean;
+  readM: MshrId;
+  lateGo: boolean;
+  lateM: MshrId;
+  lateK: SlotIndex;
+  holdNext: boolean;
 
   -- MSHR file
   rspPipe: boolean;
@@ -584,6 +650,7 @@ begin
         victim[v].way := s2.way;
         victim[v].sent := false;
         victim[v].live := Dirty(s2.victimState);
+        victim[v].copying := false;
       end;
     end;
   end;
@@ -594,6 +661,29 @@ begin
   sbFull := sbCount = SB_COUNT;
   burstBusy := burstLeft > 0;
   s1Snoop := s1.valid & s1.source = SrcSnoop;
+
+  -- Choose the port B read from flops, a late answer ahead of an install
+  lateGo := false;
+  if !lateAnswer.valid then
+    for x: MshrId do
+      for k: SlotIndex do
+        if !lateGo & Active(x) & k < mshr[x].count & mshr[x].slot[k].status = SlotLate then
+          lateGo := true;
+          lateM := x;
+          lateK := k;
+        end;
+      end;
+    end;
+  end;
+  readGo := false;
+  if !lateGo & installFree > 0 then
+    for x: MshrId do
+      if !readGo & mshr[x].phase = Miss & mshr[x].present & mshr[x].victim = VictimOut then
+        readGo := true;
+        readM := x;
+      end;
+    end;
+  end;
 
   -- Pick the MSHR op to load, replays of one entry back to back
   pickFound := false;
@@ -1035,7 +1125,9 @@ begin
   for x: Way do
     busy[x] := false;
   end;
-  snoopHold := snpGrant | s1Snoop;
+  if snpPhase = SnpOp | snpGrant | s1Snoop then
+    assert snoopHold "install hold low while a snoop op waits, is in S0 or is in S1";
+  end;
   if burstBusy then
     busy[burstWay] := true;
   end;
@@ -1056,26 +1148,103 @@ begin
   if wrFire then
     busy[wr.way] := true;
   end;
-  installGo := false;
-  for x: MshrId do
-    if !installGo & mshr[x].phase = Miss & mshr[x].present & mshr[x].victim = VictimOut
-       & !(merge & mergeId = x)
-       & (forall k: SlotIndex do k >= mshr[x].count | mshr[x].slot[k].status != SlotLate end) then
-      if !snoopHold & !burstBusy & !burst & !busy[mshr[x].way] then
-        installGo := true;
-        installM := x;
-        busy[mshr[x].way] := true;
+
+  -- Complete the install at the done pulse of its beat
+  if installDone.valid then
+    m := installDone.mshr;
+    assert mshr[m].phase = Installing "install done for an MSHR that is not installing";
+    mshr[m].phase := InstallOp;
+    installFree := installFree + 1;
+    ClearPulse(installDone);
+  end;
+
+  -- Write the head of the install write queue and pop it
+  headGo := installCount > 0 & !snoopHold & !burstBusy & !busy[installQueue[0].way];
+  cover installCount > 0 & snoopHold "install write held by a snoop op";
+  if headGo then
+    busy[installQueue[0].way] := true;
+    bank[installQueue[0].way] := installQueue[0].data;
+    installDone.valid := true;
+    installDone.mshr := installQueue[0].mshr;
+    for i: QueueIndex do
+      if i + 1 < installCount then
+        installQueue[i] := installQueue[i + 1];
       end;
     end;
+    undefine installQueue[installCount - 1];
+    installCount := installCount - 1;
   end;
+
+  -- Take the last copy beat, read the next one when the bank is free
   copyDone := false;
-  for v: VictimId do
-    if !copyDone & victim[v].valid & !victim[v].dataReady & !busy[victim[v].way] then
-      copyDone := true;
-      copyWay := victim[v].way;
-      victim[v].data := bank[victim[v].way];
-      victim[v].dataReady := true;
+  if copyBeat.valid then
+    vid := copyBeat.victim;
+    assert victim[vid].valid & victim[vid].copying "copy beat for an entry that is not copying";
+    victim[vid].data := copyBeat.data;
+    victim[vid].dataReady := true;
+    victim[vid].copying := false;
+    copyDone := true;
+    copyWay := victim[vid].way;
+    ClearCopyBeat();
+  end;
+  if copyActive & !busy[victim[copyVictim].way] then
+    copyBeat.valid := true;
+    copyBeat.victim := copyVictim;
+    copyBeat.data := bank[victim[copyVictim].way];
+    copyActive := false;
+    undefine copyVictim;
+  elsif !copyActive then
+    copyTake := false;
+    for v: VictimId do
+      if !copyTake & victim[v].valid & victim[v].dirty & !victim[v].dataReady & !victim[v].copying then
+        copyTake := true;
+        copyTakeId := v;
+      end;
     end;
+    if copyTake then
+      copyActive := true;
+      copyVictim := copyTakeId;
+      victim[copyTakeId].copying := true;
+    end;
+  end;
+
+  -- Push the beat read in the last cycle, overlaying the stores older than the first waiting access
+  if installRead.valid then
+    m := installRead.mshr;
+    assert mshr[m].phase = Installing "install beat for an MSHR that is not installing";
+    value := mshr[m].data;
+    barrier := false;
+    overlay := false;
+    for k: SlotIndex do
+      if k < mshr[m].count & mshr[m].slot[k].status != SlotDone then
+        if mshr[m].slot[k].access.kind = Store then
+          if !barrier & Unique(mshr[m].grant) then
+            cover true "store overlaid at install";
+            value := mshr[m].slot[k].access.data;
+            PerformStore(mshr[m].slot[k].access);
+            mshr[m].slot[k].status := SlotDone;
+            overlay := true;
+          end;
+        else
+          barrier := true;
+        end;
+      end;
+    end;
+    if mshr[m].grant = E & overlay then
+      mshr[m].installState := M;
+    else
+      mshr[m].installState := mshr[m].grant;
+    end;
+    mshr[m].sharedUpgrade := mshr[m].grant = S
+      & (exists k: SlotIndex do k < mshr[m].count & mshr[m].slot[k].status != SlotDone
+                                & mshr[m].slot[k].access.kind = Store end);
+    cover mshr[m].sharedUpgrade "shared fill under a merged store";
+    assert installCount < INSTALL_SLOTS "install beat pushed into a full queue";
+    installQueue[installCount].mshr := m;
+    installQueue[installCount].way := mshr[m].way;
+    installQueue[installCount].data := value;
+    installCount := installCount + 1;
+    ClearPulse(installRead);
   end;
 
   -- MSHR file: DAT flit in its arrival cycle
@@ -1119,52 +1288,36 @@ begin
     ClearDat();
   end;
 
-  -- Answer one late load from the fill buffer
-  if !rspPipe & !answered then
-    for x: MshrId do
-      for k: SlotIndex do
-        if !answered & Active(x) & k < mshr[x].count & mshr[x].slot[k].status = SlotLate then
-          CheckLoad(mshr[x].slot[k].access, mshr[x].data);
-          mshr[x].slot[k].status := SlotDone;
-          answered := true;
-        end;
-      end;
-    end;
+  -- Answer from the late answer register when neither the pipeline nor the flit answers
+  if lateAnswer.valid & !rspPipe & !answered then
+    m := lateAnswer.mshr;
+    assert Active(m) & mshr[m].slot[lateAnswer.slot].status = SlotAnswer "late answer for a slot that is not waiting for it";
+    CheckLoad(mshr[m].slot[lateAnswer.slot].access, lateAnswer.data);
+    mshr[m].slot[lateAnswer.slot].status := SlotDone;
+    answered := true;
+    ClearLate(lateAnswer);
   end;
 
-  -- Install write with the overlay of stores older than the first waiting access
-  if installGo then
-    m := installM;
-    value := mshr[m].data;
-    barrier := false;
-    overlay := false;
-    for k: SlotIndex do
-      if k < mshr[m].count & mshr[m].slot[k].status != SlotDone then
-        if mshr[m].slot[k].access.kind = Store then
-          if !barrier & Unique(mshr[m].grant) then
-            cover true "store overlaid at install";
-            value := mshr[m].slot[k].access.data;
-            PerformStore(mshr[m].slot[k].access);
-            mshr[m].slot[k].status := SlotDone;
-            overlay := true;
-          end;
-        else
-          barrier := true;
-        end;
-      end;
-    end;
-    bank[mshr[m].way] := value;
-    if mshr[m].grant = E & overlay then
-      mshr[m].installState := M;
-    else
-      mshr[m].installState := mshr[m].grant;
-    end;
-    mshr[m].sharedUpgrade := mshr[m].grant = S
-      & (exists k: SlotIndex do k < mshr[m].count & mshr[m].slot[k].status != SlotDone
-                                & mshr[m].slot[k].access.kind = Store end);
-    cover mshr[m].sharedUpgrade "shared fill under a merged store";
-    mshr[m].open := false;
-    mshr[m].phase := InstallOp;
+  -- Load the late answer register from the port B read of the last cycle
+  if lateRead.valid then
+    assert !lateAnswer.valid "late answer register overwritten";
+    lateAnswer := lateRead;
+    ClearLate(lateRead);
+  end;
+
+  -- Read port B for a late answer or an install beat
+  if lateGo then
+    lateRead.valid := true;
+    lateRead.mshr := lateM;
+    lateRead.slot := lateK;
+    lateRead.data := mshr[lateM].data;
+    mshr[lateM].slot[lateK].status := SlotAnswer;
+  elsif readGo then
+    installRead.valid := true;
+    installRead.mshr := readM;
+    installFree := installFree - 1;
+    mshr[readM].open := false;
+    mshr[readM].phase := Installing;
   end;
 
   -- Load the op register
@@ -1429,6 +1582,10 @@ begin
     end;
   end;
 
+  -- Load the install hold from the snoop op announce and valid
+  holdNext := soon | snpPhase = SnpOp;
+  snoopHold := holdNext;
+
   -- Core ready, never from this cycle's request
   readyNext := rqEmptyNext & snpPhase != SnpOp & !soon & !(opValid & !mshrGrant) & !sbFull
                & !(s0.valid & s0.phased) & !s1Snoop & !burstBusy;
@@ -1648,6 +1805,17 @@ ruleset value: Value; aliased: boolean do
     sbCount := 0;
     sbInflight := false;
     sbRedrain := false;
+    snoopHold := false;
+    undefine installQueue;
+    installCount := 0;
+    installFree := INSTALL_SLOTS;
+    ClearPulse(installRead);
+    ClearPulse(installDone);
+    copyActive := false;
+    undefine copyVictim;
+    ClearCopyBeat();
+    ClearLate(lateRead);
+    ClearLate(lateAnswer);
     for m: MshrId do
       FreeMshr(m);
     end;
