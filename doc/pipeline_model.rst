@@ -102,7 +102,7 @@ The first copy ran on 4 threads and the others on 2, all on the shared machine. 
 #. In cycle N+1 slot 0 reads port B. In cycle N+2 the register is still empty, so slot 1 reads port B, and the data of slot 0 enters the register.
 #. In cycle N+3 another predicted hit loads the core response register, so the register keeps the answer of slot 0, and the data of slot 1 is loaded over it.
 
-The load in slot 0 is then never answered. The rule under Fill buffer and early answers must let the next late answer read port B only while the register is empty and no late answer read was issued in the previous cycle, both by their own flops. The last copy in the table applies this rule and passes, and in it an install read also goes ahead of a late answer. If instead the port B data reaches the register at the end of the read cycle, the specification must say so, and the present rule is enough.
+The load in slot 0 is then never answered. The *Bushbaby-L1D architecture* now lets the next late answer read port B only while the register is empty and no late answer read was issued in the previous cycle, both by their own flops (Fill buffer and early answers), and the model applies that rule. The last copy in the table has it and passes, and in it an install read also goes ahead of a late answer.
 
 How to run it
 -------------

@@ -664,7 +664,7 @@ begin
 
   -- Choose the port B read from flops, a late answer ahead of an install
   lateGo := false;
-  if !lateAnswer.valid then
+  if !lateAnswer.valid & !lateRead.valid then
     for x: MshrId do
       for k: SlotIndex do
         if !lateGo & Active(x) & k < mshr[x].count & mshr[x].slot[k].status = SlotLate then
