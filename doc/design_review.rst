@@ -138,3 +138,51 @@ A second review found six more cases, and their fixes are in the design.
      - Each end drives a link-up level and returns its initial credits only once the other end is up.
      - ``review_link_up_skew``
      - passes
+
+Third review
+------------
+
+A third review covered the change that takes install writes and victim copies off the same-cycle bank arbitration. It found five cases, and the rules that answer them are in the *Bushbaby-L1D architecture*. In this table the Status column gives the result of each test on the default, noamo and nofilter builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 18
+     - A store drain that hit in E or M took the bank write register because a snoop burst of its line started on the bank in the same cycle. The burst read the old dword, and the store was written after it. SnpInvalid lost the store, and SnpShared left the peer with the old data while this cache kept the new. An SC or an AMO write from the AMO stage met a burst start in the same way.
+     - data corruption
+     - S0 does not take a snoop op while the bank write register holds a write to its set (and way, when known), while S1 holds a store drain, SC or AMO write to its line, or while the AMO stage holds an AMO to its line. The write reaches its bank before the burst starts.
+     - ``review_snoop_after_drain`` (store drains on E and M, a store drain that waits in the bank write register behind a load, SC and AMO, each against SnpInvalid and SnpShared over 15 offsets)
+     - passes on all three builds, the AMO rounds only with ``AMO_EN``
+   * - 19
+     - An error fill released its victim way and retired while core loads on the victim's bank still held the copy of its dirty victim back. A second miss into the set took the way, its install wrote the bank ahead of the copy, and the WriteBackDirty of the old line carried the new line.
+     - data corruption
+     - An MSHR with an error fill retires, and so releases its way, only once its evict op is no longer in flight and a dirty victim has been copied out.
+     - ``review_error_fill_dirty_victim`` (load and store misses, second miss 0 to 7 cycles after the error fill, snoops of the victim)
+     - passes on all three builds
+   * - 20
+     - A load answered late during the install had no defined place in the overlay, replay and retirement rules. A core that sent a hit in every cycle kept the late answer register full without bound.
+     - wrong or unclear specification, data corruption under either reading
+     - A load counts as answered once its dword has arrived, the overlay boundary is fixed before the first install read, and an MSHR retires only when none of its loads waits for a late answer. Core ready is low while the late answer register holds an answer, so the answer reaches the core at most 6 cycles after its flit.
+     - ``review_late_answer_bound`` (the bound on the wait only, the overlay and retirement rules have no directed test of their own)
+     - fails on all three builds and is listed as known. The answer waits until the core pauses, 71 cycles after its flit in the test, because core ready does not yet follow the late answer register.
+   * - 21
+     - A second store drain to the same way reached S2 while the one-entry bank write register still waited behind a snoop burst, and the rules gave it no outcome.
+     - wrong or unclear specification
+     - S0 issues no op that can write a bank while the register is valid or a write is on its way to it, so at most one pipeline write is pending.
+     - ``review_drains_behind_burst`` (a full store buffer with two drains to one way, the burst moved over 19 offsets)
+     - passes on all three builds
+   * - 22
+     - The timing table gave the install write 3.5 ns at the bank, but the enable and select of every bank user wait for the pipeline read decision, which a phased read settles at 8.6 ns.
+     - wrong or unclear specification
+     - The table gives the bank pins of every user at 8.9 ns, set by the phased read through the bank input mux.
+     - the timing report of ``make synth``
+     - not run for this review
+
+The pipeline model, updated to the same change, found one more case. When port B data reaches the late answer register only at the end of the cycle after its read, two late answers read in consecutive cycles can overwrite the register while the pipeline keeps the response register busy. The test ``review_model_late_register_overwrite`` moves a second load around the last flit of a late primary load, so that in 2 of its 18 rounds both are late in consecutive cycles. Every load is answered once with its own dword, and the test passes on all three builds.

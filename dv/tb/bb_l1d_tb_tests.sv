@@ -110,6 +110,11 @@ package bb_l1d_tb_tests_pkg;
         "race_shared_fill_stores_lost": race_shared_fill_stores_lost();
         "race_snoop_atomic": race_snoop_atomic();
         "review_writeback_crossing": review_writeback_crossing();
+        "review_snoop_after_drain": review_snoop_after_drain();
+        "review_error_fill_dirty_victim": review_error_fill_dirty_victim();
+        "review_late_answer_bound": review_late_answer_bound();
+        "review_drains_behind_burst": review_drains_behind_burst();
+        "review_model_late_register_overwrite": review_model_late_register_overwrite();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1439,6 +1444,7 @@ package bb_l1d_tb_tests_pkg;
     endtask
 
     `include "bb_l1d_tb_review.svh"
+    `include "bb_l1d_tb_review3.svh"
     `include "bb_l1d_tb_races.svh"
   endclass
 endpackage
