@@ -44,7 +44,7 @@ Units
      - Modules
      - Holds
    * - Load/store pipeline
-     - ``bb_lsu``, ``bb_store_buffer``, ``bb_amo_alu``
+     - ``bb_lsu``, ``bb_lsu_s0``, ``bb_lsu_s1``, ``bb_lsu_s2``, ``bb_replay_queue``, ``bb_lr_reservation``, ``bb_store_buffer``, ``bb_amo_alu``
      - core port and its ready flop, stages S0 to S2, the replay queue, the response register, the bank write register, the store buffer, the LR reservation and the AMO ALU stage
    * - Arrays
      - ``bb_arrays``
@@ -141,7 +141,7 @@ Access pipeline
 Op sources
 ~~~~~~~~~~
 
-S0 takes one op per cycle. In a cycle where core ready was given, S0 belongs to the core whether or not a request arrives, and only a store drain can take a slot that the core leaves unused. This keeps every other grant independent of the core's valid, which arrives 3.75 ns into the cycle. Every other source therefore waits for a cycle with ready low, and ready is lowered one cycle ahead whenever one of them has an op (a snoop op is announced by ``snp_lsu_op_soon_o`` in the cycle before it is valid). In a cycle with ready low, S0 takes the highest-priority source that has an op (``pipe_src_e``).
+S0 takes one op per cycle, and the core ready flop decides who owns it. In a cycle where core ready was given, S0 belongs to the core whether or not a request arrives, and only a store drain can take a slot that the core leaves unused. Every other source therefore waits for a cycle with ready low, and ready is lowered one cycle ahead whenever one of them has an op (a snoop op is announced by ``snp_lsu_op_soon_o`` in the cycle before it is valid). In a cycle with ready low, S0 takes the highest-priority source that has an op (``pipe_src_e``).
 
 ======== ================== =============== =====================================================
 Priority Source             ``pipe_src_e``  Ops
@@ -155,6 +155,39 @@ Priority Source             ``pipe_src_e``  Ops
 ======== ================== =============== =====================================================
 
 A core store is written into the store buffer and reaches the arrays only when it drains.
+
+The core's valid and request arrive 3.75 ns into the cycle. They drive only the tag read, the prediction read and the bank read of S0 and the flops of the pipeline. Every grant to another unit, every install write and every store buffer issue is decided from flops and from the requests of the other units, never from the core request or from the grant to another source in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Decision
+     - Decided from
+   * - S0 belongs to the core
+     - the ready flop
+   * - snoop op grant (``lsu_snp_op_ready_o``)
+     - the ready flop, the snoop op, the bank write register, the S1 op and the AMO stage
+   * - MSHR op grant (``lsu_mshr_op_ready_o``)
+     - the ready flop, the snoop op valid, the MSHR op, the S1 phased and snoop flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
+   * - replay queue pop
+     - as the MSHR op grant, and the queue head, its hold flop, the store buffer empty flag and the MSHR busy and empty flags
+   * - store drain issue, ready low
+     - as the replay queue pop, and the store buffer head
+   * - store drain issue, ready high
+     - the ready flop, the core valid of the previous cycle, the store buffer head and the write flops
+   * - flush op grant (``lsu_pwr_flush_ready_o``)
+     - the requests of every source above and ``pwr_lsu_flush_valid_i``
+   * - tag and duplicate tag write of an install
+     - the MSHR op grant and the MSHR op
+   * - prediction set and load flag
+     - a copy of the ready flop, then the core request (ready high) or the MSHR op and the queue head (ready low)
+   * - bank read from S0 or from S1
+     - the S1 phased flag
+
+With ready low, a valid snoop op keeps every other source out even while it waits, so the grant to the MSHR file never depends on the grant to the snoop controller. A snoop op waits in S0 while the bank write register holds a write to its set (and its way, when the way is known), while S1 holds a store writer to its line, or while the AMO stage holds an AMO to its line, so that its burst reads the newest data. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
+
+With ready high, a store drain bids for the slot only when the core sent no request in the cycle before. The store buffer is told of the issue without the core's valid. When the core sends a request in that slot after all, the core op takes S0 and the drain is cancelled in the next cycle from a flop, so that the store buffer offers the same entry again a cycle later. A core store to the dword of that entry, arriving in S1 in the cancel cycle, waits in the replay queue as it would behind a real drain.
 
 Stages
 ~~~~~~
@@ -234,8 +267,11 @@ Core ready
 * the load now in S0 will read its bank in S1 (a phased read)
 * a snoop burst runs
 * an atomic or FENCE is in progress
+* a late answer waits in the MSHR file (``mshr_lsu_rsp_pending_i``), so that it reaches the response register within three cycles
 
 These rules keep every accepted load that hits on its fixed latency, because nothing else can take S0 or the bank that it needs.
+
+The ready flop has an inverted copy that only selects the prediction address and load flag. The S1 op has flag copies of its snoop, phased and install fields, and its set has one copy for the state read of the arrays and one for the snoop burst request. Each copy has its own consumers, so that no flop of the core request path drives a large fanout, and the pipeline checker asserts that every copy equals its original.
 
 Response register
 ~~~~~~~~~~~~~~~~~
@@ -286,7 +322,7 @@ two or more           no bank is read in S0, the hit way is read from S1 (N+3)
 
 A valid line always matches its own utag, so a unique match on a load that hits is always the right way. A unique match on a load that misses is a false match and costs one bank enable.
 
-The set of the prediction comes from a core input and arrives late in the cycle. The arrays therefore compare it with the set of the state write in parallel with the 128-to-1 read mux, so only a 2-to-1 select per way follows the mux.
+The set of the prediction comes from a core input and arrives late in the cycle. The arrays therefore compare it with the set of the state write in parallel with the 128-to-1 read mux, so only a 2-to-1 select per way follows the mux. In the pipeline, the utag match of each way is followed only by the one-match test and the load flag, which the ready copy has already selected. A phased op in S1 keeps every predicted read out of S0, so the S1 phased flag, not the S1 tag compare, selects which of the two drives the bank enable and row.
 
 Store buffer and RVWMO
 ----------------------

@@ -8,7 +8,9 @@ rtl/bb_store_buffer.sv
 rtl/bb_amo_alu.sv
 rtl/bb_replay_queue.sv
 rtl/bb_lr_reservation.sv
+rtl/bb_lsu_s0.sv
 rtl/bb_lsu_s1.sv
+rtl/bb_lsu_s2.sv
 rtl/bb_lsu.sv
 rtl/bb_arrays.sv
 rtl/bb_mshr_entry.sv

@@ -13,10 +13,7 @@ module bb_lsu
     // Core port
     input  logic      core_lsu_req_valid_i,
     output logic      lsu_core_req_ready_o,
-    // The aq and rl bits need no action because every atomic is fully serialized.
-    // verilator lint_off UNUSEDSIGNAL
     input  core_req_t core_lsu_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic      lsu_core_rsp_valid_o,
     output core_rsp_t lsu_core_rsp_o,
 
@@ -81,6 +78,8 @@ module bb_lsu
     input  logic          mshr_lsu_rsp_valid_i,
     input  core_rsp_t     mshr_lsu_rsp_i,
     output logic          lsu_mshr_rsp_ready_o,
+    // Reads low where the instance leaves it open
+    input  logic          mshr_lsu_rsp_pending_i = 1'b0,
     input  logic          mshr_lsu_core_busy_i,
     input  logic          mshr_lsu_empty_i,
     output logic          lsu_mshr_sc_done_s2_o,
@@ -97,10 +96,7 @@ module bb_lsu
     // Snoop controller
     input  logic          snp_lsu_op_valid_i,
     input  logic          snp_lsu_op_soon_i,
-    // The victim entry is found again by the S1 lookup, so victim and vb_id are not needed.
-    // verilator lint_off UNUSEDSIGNAL
     input  snoop_op_t     snp_lsu_op_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic          lsu_snp_op_ready_o,
     output logic          lsu_snp_result_valid_s1_o,
     output snoop_result_t lsu_snp_result_s1_o,
@@ -132,8 +128,11 @@ module bb_lsu
   data_t                         sb_drain_data;
   strb_t                         sb_drain_strb;
   logic                          sb_drain_issue;
+  logic                          sb_drain_lost;
+  logic                          sb_drain_lost_q;
   logic                          sb_drain_done;
   logic                          sb_drain_cancel;
+  logic                          sb_cancel_s1;
   logic                          sb_empty;
   logic                          sb_full;
   logic                          sb_drain_s1;
@@ -150,49 +149,30 @@ module bb_lsu
   access_t                       rq_cancel_access;
 
   // S0
-  access_t                       core_access;
   logic                          core_fire;
-  logic                          s1_snoop;
-  logic                          s1_phased;
-  logic                          s1_store_writer;
-  logic                          wr_busy_soon;
-  logic                          read_block;
-  logic                          snp_ok;
-  logic                          mshr_ok;
-  logic                          mshr_writer;
-  logic                          rq_ok;
-  logic                          rq_atomic;
-  logic                          rq_writer;
-  logic                          sb_force;
-  logic                          sb_ok;
   logic                          snp_grant;
   logic                          mshr_grant;
   logic                          rq_grant;
   logic                          sb_grant;
   logic                          flush_grant;
   logic                          s0_valid;
-  pipe_op_t                      s0_base;
   pipe_op_t                      s0_op;
-  logic                          s0_core;
-  logic                          s0_bad_strb;
-  logic                          s0_access;
-  logic                          s0_load;
-  logic                          s0_follow;
-  set_t                          s0_set;
-  utag_t                         s0_utag;
-  logic       [        WAYS-1:0] pred_valid;
-  utag_t      [        WAYS-1:0] pred_utag;
-  logic       [        WAYS-1:0] pred_match;
-  logic                          pred_one;
-  logic                          pred_many;
-  way_t                          pred_way;
   logic                          s0_pred_read;
+  logic                          s0_follow;
 
   // S1
+  logic                          s1_valid_d;
   logic                          s1_valid_q;
   pipe_op_t                      s1_op_q;
+  logic                          s1_snoop_q;
+  logic                          s1_phased_q;
+  logic                          s1_install_q;
+  set_t                          s1_install_set_q;
+  way_t                          s1_install_way_q;
+  utag_t                         s1_install_utag_q;
+  set_t                          s1_state_set_q;
+  set_t                          s1_burst_set_q;
   access_t                       s1_access;
-  bank_row_t                     s1_row;
   logic                          s1_wait;
   logic                          s1_divert;
   logic                          s1_sb_write;
@@ -201,8 +181,6 @@ module bb_lsu
   logic                          s1_rsp_one;
   logic                          s1_rsp_err;
   logic                          s1_rsp_atomic;
-  data_t                         s1_rsp_data;
-  strb_t                         s1_byp_strb;
   logic                          s1_rd;
   logic                          s1_wr;
   way_t                          s1_hit_way;
@@ -217,48 +195,27 @@ module bb_lsu
   line_addr_t                    s1_resv_clear_line;
   logic                          s1_load_hit;
   logic                          s1_store_strobe_err;
-  strb_t                         s2_byp_strb_d;
 
-  // S2
+  // S2, S3 and the write register
   s2_ctl_t                       s2_ctl_q;
-  access_t                       s2_access_q;
-  data_t                         s2_sb_data_q;
-  data_t                         s2_byp_data_q;
-  strb_t                         s2_byp_strb_q;
-  data_t                         s2_bank_data;
+  line_addr_t                    s2_line;
+  core_op_e                      s2_op;
   logic                          s2_rsp;
-  logic                          s2_cancel;
-
-  // S3, the AMO ALU stage
   logic                          s3_valid_q;
-  access_t                       s3_access_q;
-  data_t                         s3_old_q;
-  way_t                          s3_way_q;
-  data_t                         s3_new;
-  logic                          s3_cancel;
+  line_addr_t                    s3_line;
   logic                          s3_rsp;
   logic                          s3_clk_en;
-  logic                          s3_clk;
-
-  // Write register
   logic                          wr_valid_q;
   logic                          wr_valid_d;
   bank_wr_t                      wr_q;
-  logic                          wr_fire;
-  logic                          wr_load;
-  bank_wr_t                      wr_d;
-
-  // Response register
   logic                          rsp_pipe;
-  logic                          rsp_valid_q;
-  core_rsp_t                     rsp_q;
-  core_rsp_t                     rsp_d;
 
   // Port control
-  logic                          ready_q;
-  line_addr_t                    snp_line;
-  logic                          snp_wr_match;
   logic                          ready_d;
+  logic                          ready_q;
+  logic                          ready_n_q;
+  logic                          core_seen_q;
+  logic                          snoop_hold_q;
   logic                          atomic_busy_q;
   logic                          atomic_busy_d;
   logic                          atomic_mshr_q;
@@ -276,261 +233,127 @@ module bb_lsu
   errors_t                       errors_d;
   errors_t                       errors_q;
 
-  function automatic bank_row_t addr_row(paddr_t addr);
-    return {addr_set(addr), addr_dword(addr)};
-  endfunction
+  // S0 arbitration and way prediction
 
-  // S0 source gating
-
-  assign core_access = '{
-          op: core_lsu_req_i.op,
-          amo_fn: core_lsu_req_i.amo_fn,
-          addr: core_lsu_req_i.addr,
-          strb: core_lsu_req_i.strb,
-          data: core_lsu_req_i.data,
-          id: core_lsu_req_i.id
-      };
-
-  assign core_fire = core_lsu_req_valid_i && ready_q;
-  assign s1_snoop = s1_valid_q && (s1_op_q.src == SRC_SNOOP);
-  assign s1_phased = s1_valid_q && s1_op_q.phased;
-  assign s1_store_writer = s1_valid_q && s1_op_q.writer && (s1_op_q.access.op != OP_AMO);
-
-  // Bank reads stay clear of a phased read in S1 and of every snoop burst
-  assign read_block = s1_phased || s1_snoop || arr_lsu_snp_burst_busy_i;
-  assign wr_busy_soon = wr_valid_q || (s1_valid_q && s1_op_q.writer) || s2_ctl_q.amo || s3_valid_q;
-
-  // A snoop waits for a pending bank write so that its burst reads the new data; an AMO that
-  // has read but not yet written is cancelled by the snoop instead.
-  assign snp_line = snp_lsu_op_i.line;
-  assign snp_wr_match = wr_valid_q && (wr_q.row[DWORD_W+:SET_W] == line_set(
-      snp_line
-  )) && (!snp_lsu_op_i.way_known || (wr_q.way == snp_lsu_op_i.way));
-  assign snp_ok = !snp_wr_match && !(s1_store_writer && (addr_line(
-      s1_op_q.access.addr
-  ) == snp_line)) && !(s3_valid_q && (addr_line(
-      s3_access_q.addr
-  ) == snp_line));
-
-  assign mshr_writer = (mshr_lsu_op_i.access.op == OP_STORE) || (mshr_lsu_op_i.access.op == OP_SC) ||
-      (AMO_EN && (mshr_lsu_op_i.access.op == OP_AMO));
-  assign mshr_ok = (mshr_lsu_op_i.kind != MOP_REPLAY) || (!read_block && !(mshr_writer && wr_busy_soon));
-
-  assign rq_atomic = op_is_atomic(rq_head.op);
-  assign rq_writer = (rq_head.op == OP_SC) || (AMO_EN && (rq_head.op == OP_AMO));
-
-  // Hold the queue for a cycle after a divert so that drains and MSHR ops can make progress
-  always_comb begin
-    rq_ok = rq_head_valid && !rq_hold_q && !read_block;
-    if (rq_atomic && (!sb_empty || mshr_lsu_core_busy_i)) begin
-      rq_ok = 1'b0;
-    end
-    if ((rq_head.op == OP_FENCE) && !mshr_lsu_empty_i) begin
-      rq_ok = 1'b0;
-    end
-    if (rq_writer && wr_busy_soon) begin
-      rq_ok = 1'b0;
-    end
-  end
-
-  assign sb_force = sb_full || (rq_head_valid && !sb_empty);
-  assign sb_ok = sb_drain_valid && !wr_busy_soon;
-
-  // S0 arbitration
-
-  // The core owns S0 whenever ready was given, used or not, so that no grant waits on the core's
-  // late valid. Only a store drain takes a slot the core leaves unused. Ready drops a cycle ahead
-  // for every other source.
-  assign snp_grant = !ready_q && snp_lsu_op_valid_i && snp_ok;
-  assign mshr_grant = !ready_q && !snp_grant && mshr_lsu_op_valid_i && mshr_ok;
-  assign rq_grant = !ready_q && !snp_grant && !mshr_grant && rq_ok;
-  assign sb_grant = !core_fire && !snp_grant && !mshr_grant && !rq_grant && sb_ok;
-  assign flush_grant = !ready_q && !snp_grant && !mshr_grant && !rq_grant && !sb_grant &&
-      pwr_lsu_flush_valid_i;
-  assign s0_valid = core_fire || snp_grant || mshr_grant || rq_grant || sb_grant || flush_grant;
+  bb_lsu_s0 #(
+      .AMO_EN         (AMO_EN),
+      .SNOOP_FILTER_EN(SNOOP_FILTER_EN)
+  ) u_s0 (
+      .ready_i                 (ready_q),
+      .ready_n_i               (ready_n_q),
+      .core_seen_i             (core_seen_q),
+      .core_lsu_req_valid_i    (core_lsu_req_valid_i),
+      .core_lsu_req_i          (core_lsu_req_i),
+      .snp_lsu_op_valid_i      (snp_lsu_op_valid_i),
+      .snp_lsu_op_i            (snp_lsu_op_i),
+      .lsu_snp_op_ready_o      (snp_grant),
+      .mshr_lsu_op_valid_i     (mshr_lsu_op_valid_i),
+      .mshr_lsu_op_i           (mshr_lsu_op_i),
+      .lsu_mshr_op_ready_o     (mshr_grant),
+      .mshr_lsu_core_busy_i    (mshr_lsu_core_busy_i),
+      .mshr_lsu_empty_i        (mshr_lsu_empty_i),
+      .pwr_lsu_flush_valid_i   (pwr_lsu_flush_valid_i),
+      .pwr_lsu_flush_set_i     (pwr_lsu_flush_set_i),
+      .lsu_pwr_flush_ready_o   (flush_grant),
+      .rq_head_valid_i         (rq_head_valid),
+      .rq_head_i               (rq_head),
+      .rq_hold_i               (rq_hold_q),
+      .rq_pop_o                (rq_grant),
+      .sb_drain_valid_i        (sb_drain_valid),
+      .sb_drain_addr_i         (sb_drain_addr),
+      .sb_drain_data_i         (sb_drain_data),
+      .sb_drain_strb_i         (sb_drain_strb),
+      .sb_empty_i              (sb_empty),
+      .sb_full_i               (sb_full),
+      .sb_drain_issue_o        (sb_drain_issue),
+      .sb_drain_lost_o         (sb_drain_lost),
+      .s1_valid_i              (s1_valid_q),
+      .s1_op_i                 (s1_op_q),
+      .s1_snoop_i              (s1_snoop_q),
+      .s1_phased_i             (s1_phased_q),
+      .s1_install_i            (s1_install_q),
+      .s1_install_set_i        (s1_install_set_q),
+      .s1_install_way_i        (s1_install_way_q),
+      .s1_install_utag_i       (s1_install_utag_q),
+      .s1_rd_i                 (s1_rd),
+      .s1_hit_way_i            (s1_hit_way),
+      .s2_amo_i                (s2_ctl_q.amo),
+      .s3_valid_i              (s3_valid_q),
+      .s3_line_i               (s3_line),
+      .wr_valid_i              (wr_valid_q),
+      .wr_i                    (wr_q),
+      .arr_lsu_snp_burst_busy_i(arr_lsu_snp_burst_busy_i),
+      .lsu_arr_tag_rd_s0_o     (lsu_arr_tag_rd_s0_o),
+      .lsu_arr_tag_wr_s0_o     (lsu_arr_tag_wr_s0_o),
+      .lsu_arr_tag_set_s0_o    (lsu_arr_tag_set_s0_o),
+      .lsu_arr_tag_wr_way_s0_o (lsu_arr_tag_wr_way_s0_o),
+      .lsu_arr_tag_wr_tag_s0_o (lsu_arr_tag_wr_tag_s0_o),
+      .lsu_arr_pred_set_s0_o   (lsu_arr_pred_set_s0_o),
+      .arr_lsu_pred_utag_s0_i  (arr_lsu_pred_utag_s0_i),
+      .arr_lsu_pred_state_s0_i (arr_lsu_pred_state_s0_i),
+      .lsu_snp_dtag_wr_valid_o (lsu_snp_dtag_wr_valid_o),
+      .lsu_snp_dtag_wr_o       (lsu_snp_dtag_wr_o),
+      .lsu_arr_bank_rd_valid_o (lsu_arr_bank_rd_valid_o),
+      .lsu_arr_bank_rd_load_o  (lsu_arr_bank_rd_load_o),
+      .lsu_arr_bank_rd_o       (lsu_arr_bank_rd_o),
+      .core_fire_o             (core_fire),
+      .drain_s0_o              (sb_grant),
+      .s0_valid_o              (s0_valid),
+      .s0_op_o                 (s0_op),
+      .s0_pred_read_o          (s0_pred_read)
+  );
 
   assign lsu_snp_op_ready_o = snp_grant;
   assign lsu_mshr_op_ready_o = mshr_grant;
   assign lsu_pwr_flush_ready_o = flush_grant;
-  assign sb_drain_issue = sb_grant;
-
-  // Build the S0 op
-  always_comb begin
-    s0_base = '0;
-    if (core_fire) begin
-      s0_base.src    = SRC_CORE;
-      s0_base.access = core_access;
-    end else if (snp_grant) begin
-      s0_base.src         = SRC_SNOOP;
-      s0_base.access.addr = {snp_lsu_op_i.line, OFFSET_W'(0)};
-      s0_base.snp_msg     = snp_lsu_op_i.msg;
-      s0_base.way         = snp_lsu_op_i.way;
-      s0_base.way_known   = SNOOP_FILTER_EN && snp_lsu_op_i.way_known;
-    end else if (mshr_grant) begin
-      s0_base.src     = SRC_MSHR;
-      s0_base.mop     = mshr_lsu_op_i.kind;
-      s0_base.mshr_id = mshr_lsu_op_i.id;
-      s0_base.way     = mshr_lsu_op_i.way;
-      s0_base.tag     = mshr_lsu_op_i.tag;
-      s0_base.state   = mshr_lsu_op_i.state;
-      if (mshr_lsu_op_i.kind == MOP_REPLAY) begin
-        s0_base.access = mshr_lsu_op_i.access;
-      end else begin
-        s0_base.access.addr = {mshr_lsu_op_i.tag, mshr_lsu_op_i.set, OFFSET_W'(0)};
-      end
-    end else if (rq_grant) begin
-      s0_base.src    = SRC_REPLAY;
-      s0_base.access = rq_head;
-    end else if (sb_grant) begin
-      s0_base.src         = sb_force ? SRC_FORCED : SRC_DRAIN;
-      s0_base.access.op   = OP_STORE;
-      s0_base.access.addr = {sb_drain_addr, 3'b000};
-      s0_base.access.strb = sb_drain_strb;
-      s0_base.access.data = sb_drain_data;
-    end else if (flush_grant) begin
-      s0_base.src         = SRC_FLUSH;
-      s0_base.access.addr = {TAG_W'(0), pwr_lsu_flush_set_i, OFFSET_W'(0)};
-    end
-  end
-
-  assign s0_core = (s0_base.src == SRC_CORE) || (s0_base.src == SRC_REPLAY);
-
-  // Flag illegal strobes of core ops
-  always_comb begin
-    s0_bad_strb = 1'b0;
-    if (s0_core) begin
-      unique case (s0_base.access.op)
-        OP_FENCE:             s0_bad_strb = 1'b0;
-        OP_LOAD, OP_STORE:    s0_bad_strb = (s0_base.access.strb == '0);
-        OP_LR, OP_SC, OP_AMO: s0_bad_strb = !atomic_strb_ok(s0_base.access.strb);
-      endcase
-    end
-  end
-
-  always_comb begin
-    s0_op = s0_base;
-    s0_op.bad_strb = s0_bad_strb;
-    s0_op.writer    = (s0_base.src == SRC_FORCED) || (s0_base.src == SRC_DRAIN) ||
-        (s0_access && !s0_bad_strb && ((s0_base.access.op == OP_SC) ||
-        (AMO_EN && (s0_base.access.op == OP_AMO)) ||
-        ((s0_base.src == SRC_MSHR) && (s0_base.access.op == OP_STORE))));
-    s0_op.phased    = (s0_load && pred_many) || (s0_access && !s0_bad_strb &&
-        ((s0_base.access.op == OP_LR) || (AMO_EN && (s0_base.access.op == OP_AMO))));
-    s0_op.pred_read = s0_pred_read;
-    s0_op.pred_way = pred_way;
-  end
-
-  // Ops that carry a core access
-  assign s0_access = s0_core || ((s0_base.src == SRC_MSHR) && (s0_base.mop == MOP_REPLAY));
-  assign s0_load   = s0_valid && s0_access && (s0_base.access.op == OP_LOAD) && !s0_bad_strb;
-  assign s0_set    = addr_set(s0_base.access.addr);
-
-  // S0 way prediction
-
-  assign s0_utag = tag_utag(addr_tag(s0_base.access.addr));
-
-  // Count an install now in S1 as already valid in its way
-  always_comb begin
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      pred_valid[w] = state_valid(arr_lsu_pred_state_s0_i[w]);
-      pred_utag[w]  = arr_lsu_pred_utag_s0_i[w];
-    end
-    if (s1_valid_q && (s1_op_q.src == SRC_MSHR) && (s1_op_q.mop == MOP_INSTALL) && (addr_set(
-            s1_op_q.access.addr
-        ) == s0_set)) begin
-      pred_valid[s1_op_q.way] = 1'b1;
-      pred_utag[s1_op_q.way]  = tag_utag(s1_op_q.tag);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      pred_match[w] = pred_valid[w] && (pred_utag[w] == s0_utag);
-    end
-  end
-
-  always_comb begin
-    pred_one  = 1'b0;
-    pred_many = 1'b0;
-    pred_way  = '0;
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      if (pred_match[w]) begin
-        pred_many = pred_one;
-        pred_one  = 1'b1;
-        pred_way  = way_t'(w);
-      end
-    end
-    pred_one = pred_one && !pred_many;
-  end
-
-  assign s0_pred_read = s0_load && pred_one;
-
-  assign lsu_arr_pred_set_s0_o = s0_set;
-
-  // S0 tag access
-
-  always_comb begin
-    lsu_arr_tag_rd_s0_o = 1'b0;
-    lsu_arr_tag_wr_s0_o = 1'b0;
-    if (s0_valid) begin
-      unique case (s0_op.src)
-        SRC_SNOOP: lsu_arr_tag_rd_s0_o = !s0_op.way_known;
-        SRC_MSHR: begin
-          lsu_arr_tag_rd_s0_o = (s0_op.mop == MOP_EVICT) || (s0_op.mop == MOP_REPLAY);
-          lsu_arr_tag_wr_s0_o = (s0_op.mop == MOP_INSTALL);
-        end
-        SRC_CORE, SRC_REPLAY: begin
-          lsu_arr_tag_rd_s0_o = !s0_op.bad_strb && ((s0_op.access.op == OP_LOAD) ||
-              (s0_op.access.op == OP_LR) || (s0_op.access.op == OP_SC) ||
-              (AMO_EN && (s0_op.access.op == OP_AMO)));
-        end
-        SRC_FORCED, SRC_DRAIN, SRC_FLUSH: lsu_arr_tag_rd_s0_o = 1'b1;
-      endcase
-    end
-  end
-
-  assign lsu_arr_tag_set_s0_o = s0_set;
-  assign lsu_arr_tag_wr_way_s0_o = s0_op.way;
-  assign lsu_arr_tag_wr_tag_s0_o = s0_op.tag;
-
-  // Mirror the installed tag into the duplicate tags
-  assign lsu_snp_dtag_wr_valid_o = SNOOP_FILTER_EN && lsu_arr_tag_wr_s0_o;
-  assign lsu_snp_dtag_wr_o = '{set: s0_set, way: s0_op.way, tag: s0_op.tag};
-
-  assign lsu_arr_snoop_hold_o = snp_lsu_op_valid_i || s1_snoop;
-
-  // Bank read, one per cycle from S1 or S0
-
-  assign lsu_arr_bank_rd_valid_o = s1_rd || s0_pred_read;
-  assign lsu_arr_bank_rd_o = s1_rd ?
-      '{way: s1_hit_way, row: s1_row} :
-      '{way: pred_way, row: addr_row(s0_base.access.addr)};
-  assign lsu_arr_bank_rd_load_o = s1_rd ? (s1_access.op == OP_LOAD) : s0_pred_read;
 
   // S0 to S1
 
   // A core op in S0 follows a diverted S1 op into the queue
   assign s0_follow = s1_divert && s0_valid &&
       ((s0_op.src == SRC_CORE) || (s0_op.src == SRC_REPLAY));
+  assign s1_valid_d = s0_valid && !s0_follow;
 
+  // The S1 flags and set copies below repeat fields of the S1 op. Each copy has its own
+  // consumers, so that the S1 op flops keep a small fanout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_op_q    <= '0;
+      s1_valid_q   <= 1'b0;
+      s1_op_q      <= '0;
+      s1_snoop_q   <= 1'b0;
+      s1_phased_q  <= 1'b0;
+      s1_install_q <= 1'b0;
     end else begin
-      s1_valid_q <= s0_valid && !s0_follow;
+      s1_valid_q   <= s1_valid_d;
+      s1_snoop_q   <= snp_grant;
+      s1_phased_q  <= s1_valid_d && s0_op.phased;
+      s1_install_q <= lsu_arr_tag_wr_s0_o;
       if (s0_valid) begin
         s1_op_q <= s0_op;
       end
     end
   end
 
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_d) begin
+      s1_state_set_q <= lsu_arr_tag_set_s0_o;
+    end
+    if (snp_grant) begin
+      s1_burst_set_q <= line_set(snp_lsu_op_i.line);
+    end
+    if (lsu_arr_tag_wr_s0_o) begin
+      s1_install_set_q  <= mshr_lsu_op_i.set;
+      s1_install_way_q  <= mshr_lsu_op_i.way;
+      s1_install_utag_q <= tag_utag(mshr_lsu_op_i.tag);
+    end
+  end
+
   // S1 lookup
 
   assign s1_access = s1_op_q.access;
-  assign s1_row    = addr_row(s1_access.addr);
 
-  assign lsu_arr_state_set_s1_o    = addr_set(s1_access.addr);
+  assign lsu_arr_state_set_s1_o    = s1_state_set_q;
   assign lsu_mshr_lookup_line_s1_o = addr_line(s1_access.addr);
   assign lsu_vb_lookup_line_s1_o   = addr_line(s1_access.addr);
 
@@ -561,7 +384,7 @@ module bb_lsu
       .divert_s1_o               (s1_divert),
       .sb_write_s1_o             (s1_sb_write),
       .drain_done_s1_o           (sb_drain_done),
-      .drain_cancel_s1_o         (sb_drain_cancel),
+      .drain_cancel_s1_o         (sb_cancel_s1),
       .rsp_s1_o                  (s1_rsp),
       .rsp_src_s1_o              (s1_rsp_src),
       .rsp_one_s1_o              (s1_rsp_one),
@@ -608,199 +431,68 @@ module bb_lsu
 
   // Snoop burst
   assign lsu_arr_snp_burst_valid_s1_o = s1_burst;
-  assign lsu_arr_snp_burst_s1_o = '{set: addr_set(s1_access.addr), way: s1_burst_way};
+  assign lsu_arr_snp_burst_s1_o = '{set: s1_burst_set_q, way: s1_burst_way};
 
   // Store buffer write and check
   assign sb_write_valid = s1_sb_write;
-
-  // Forward the write register into a predicted read that missed its store
-  assign s1_byp_strb = (wr_valid_q && (wr_q.way == s1_op_q.pred_way) && (wr_q.row == s1_row)) ?
-      wr_q.strb : '0;
-
-  always_comb begin
-    s1_rsp_data = sb_check_data;
-    unique case (s1_rsp_src)
-      RSP_BANK: s1_rsp_data = merge_bytes(arr_lsu_bank_rdata_i, wr_q.data, s1_byp_strb);
-      RSP_SB: s1_rsp_data = sb_check_data;
-      RSP_CONST: s1_rsp_data = {{(DATA_W - 1) {1'b0}}, s1_rsp_one};
-    endcase
-  end
-
   assign s1_rsp_atomic = op_is_atomic(s1_access.op);
 
-  // Capture the write register for a phased read issued now
-  assign s2_byp_strb_d = (wr_valid_q && (wr_q.way == s1_hit_way) && (wr_q.row == s1_row)) ?
-      wr_q.strb : '0;
+  // S2, S3, write register and response register
 
-  // S1 to S2
+  bb_lsu_s2 u_s2 (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .pwr_lsu_cg_override_i  (pwr_lsu_cg_override_i),
+      .s1_valid_i             (s1_valid_q),
+      .s1_op_i                (s1_op_q),
+      .s1_snoop_i             (s1_snoop_q),
+      .s1_ctl_i               (s1_ctl),
+      .s1_rsp_i               (s1_rsp),
+      .s1_rsp_src_i           (s1_rsp_src),
+      .s1_rsp_one_i           (s1_rsp_one),
+      .s1_rsp_err_i           (s1_rsp_err),
+      .s1_wr_i                (s1_wr),
+      .s1_hit_way_i           (s1_hit_way),
+      .sb_check_data_i        (sb_check_data),
+      .arr_lsu_bank_rdata_i   (arr_lsu_bank_rdata_i),
+      .arr_lsu_bank_wr_ready_i(arr_lsu_bank_wr_ready_i),
+      .lsu_arr_bank_wr_valid_o(wr_valid_q),
+      .lsu_arr_bank_wr_o      (wr_q),
+      .mshr_lsu_rsp_valid_i   (mshr_lsu_rsp_valid_i),
+      .mshr_lsu_rsp_i         (mshr_lsu_rsp_i),
+      .lsu_core_rsp_valid_o   (lsu_core_rsp_valid_o),
+      .lsu_core_rsp_o         (lsu_core_rsp_o),
+      .s2_ctl_o               (s2_ctl_q),
+      .s2_line_o              (s2_line),
+      .s2_op_o                (s2_op),
+      .s2_rsp_o               (s2_rsp),
+      .s3_valid_o             (s3_valid_q),
+      .s3_line_o              (s3_line),
+      .s3_rsp_o               (s3_rsp),
+      .s3_clk_en_o            (s3_clk_en),
+      .wr_valid_next_o        (wr_valid_d),
+      .rsp_pipe_o             (rsp_pipe),
+      .rq_cancel_push_o       (rq_cancel_push),
+      .rq_cancel_access_o     (rq_cancel_access)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_ctl_q <= '0;
-    end else begin
-      s2_ctl_q <= s1_valid_q ? s1_ctl : '0;
-    end
-  end
+  assign lsu_arr_bank_wr_valid_o     = wr_valid_q;
+  assign lsu_arr_bank_wr_o           = wr_q;
+  assign lsu_mshr_rsp_ready_o        = !rsp_pipe;
 
-  // Payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_access_q   <= s1_access;
-      s2_sb_data_q  <= sb_check_data;
-      s2_byp_data_q <= wr_q.data;
-      s2_byp_strb_q <= s2_byp_strb_d;
-    end
-  end
-
-  // S2 writes and response
-
-  assign lsu_arr_state_wr_s2_o = s2_ctl_q.state_wr;
-  assign lsu_arr_state_wr_set_s2_o = s2_ctl_q.set;
-  assign lsu_arr_state_wr_way_s2_o = s2_ctl_q.way;
+  // S2 writes
+  assign lsu_arr_state_wr_s2_o       = s2_ctl_q.state_wr;
+  assign lsu_arr_state_wr_set_s2_o   = s2_ctl_q.set;
+  assign lsu_arr_state_wr_way_s2_o   = s2_ctl_q.way;
   assign lsu_arr_state_wr_state_s2_o = s2_ctl_q.state;
-  assign lsu_arr_utag_wr_s2_o = s2_ctl_q.utag_wr;
-  assign lsu_arr_utag_wr_utag_s2_o = s2_ctl_q.utag;
-  assign lsu_arr_plru_touch_s2_o = s2_ctl_q.plru_touch;
+  assign lsu_arr_utag_wr_s2_o        = s2_ctl_q.utag_wr;
+  assign lsu_arr_utag_wr_utag_s2_o   = s2_ctl_q.utag;
+  assign lsu_arr_plru_touch_s2_o     = s2_ctl_q.plru_touch;
   assign lsu_arr_plru_touch_set_s2_o = s2_ctl_q.set;
   assign lsu_arr_plru_touch_way_s2_o = s2_ctl_q.way;
-  assign lsu_vb_alloc_valid_s2_o = s2_ctl_q.vb_alloc;
-  assign lsu_vb_alloc_s2_o = s2_ctl_q.vb;
-  assign lsu_mshr_sc_done_s2_o = s2_ctl_q.sc_done;
-
-  assign s2_bank_data = merge_bytes(arr_lsu_bank_rdata_i, s2_byp_data_q, s2_byp_strb_q);
-  assign s2_rsp = s2_ctl_q.rsp;
-
-  // A snoop op in S1 on the line of an AMO between its read and its write cancels the AMO
-  assign s2_cancel = s2_ctl_q.amo && s1_snoop && (addr_line(
-      s1_access.addr
-  ) == addr_line(
-      s2_access_q.addr
-  ));
-  assign s3_cancel = s3_valid_q && s1_snoop && (addr_line(
-      s1_access.addr
-  ) == addr_line(
-      s3_access_q.addr
-  ));
-
-  // S3, the AMO ALU stage
-
-  // Clock the stage while an AMO enters or leaves it
-  assign s3_clk_en = s2_ctl_q.amo || s3_valid_q || pwr_lsu_cg_override_i || !rst_ni;
-
-  bb_clock_gate u_s3_clock_gate (
-      .clk_i    (clk_i),
-      .en_i     (s3_clk_en),
-      .test_en_i(1'b0),
-      .clk_o    (s3_clk)
-  );
-
-  always_ff @(posedge s3_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_ctl_q.amo && !s2_cancel;
-    end
-  end
-
-  // Payload is not reset
-  always_ff @(posedge s3_clk) begin
-    if (s2_ctl_q.amo) begin
-      s3_access_q <= s2_access_q;
-      s3_old_q    <= s2_bank_data;
-      s3_way_q    <= s2_ctl_q.way;
-    end
-  end
-
-  bb_amo_alu u_amo_alu (
-      .amo_fn_i (s3_access_q.amo_fn),
-      .strb_i   (s3_access_q.strb),
-      .old_i    (s3_old_q),
-      .operand_i(s3_access_q.data),
-      .new_o    (s3_new)
-  );
-
-  assign s3_rsp = s3_valid_q && !s3_cancel;
-
-  // Send a cancelled AMO back through the replay queue
-  assign rq_cancel_push = s2_cancel || s3_cancel;
-  assign rq_cancel_access = s3_cancel ? s3_access_q : s2_access_q;
-
-  // Write register
-
-  assign wr_fire = wr_valid_q && arr_lsu_bank_wr_ready_i;
-  assign wr_load = s1_wr || s3_rsp;
-
-  always_comb begin
-    if (s3_rsp) begin
-      wr_d = '{
-          way: s3_way_q,
-          row: addr_row(s3_access_q.addr),
-          data: s3_new,
-          strb: s3_access_q.strb
-      };
-    end else begin
-      wr_d = '{way: s1_hit_way, row: s1_row, data: s1_access.data, strb: s1_access.strb};
-    end
-  end
-
-  assign wr_valid_d = wr_load || (wr_valid_q && !wr_fire);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= wr_valid_d;
-    end
-  end
-
-  // Payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (wr_load) begin
-      wr_q <= wr_d;
-    end
-  end
-
-  assign lsu_arr_bank_wr_valid_o = wr_valid_q;
-  assign lsu_arr_bank_wr_o       = wr_q;
-
-  // Response register
-
-  assign rsp_pipe                = s3_rsp || s2_rsp || s1_rsp;
-  assign lsu_mshr_rsp_ready_o    = !rsp_pipe;
-
-  always_comb begin
-    if (s3_rsp) begin
-      rsp_d = '{id: s3_access_q.id, data: s3_old_q, err: 1'b0};
-    end else if (s2_rsp) begin
-      rsp_d = '{
-          id: s2_access_q.id,
-          data: s2_ctl_q.rsp_sb ? s2_sb_data_q : s2_bank_data,
-          err: 1'b0
-      };
-    end else if (s1_rsp) begin
-      rsp_d = '{id: s1_access.id, data: s1_rsp_err ? '0 : s1_rsp_data, err: s1_rsp_err};
-    end else begin
-      rsp_d = mshr_lsu_rsp_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= rsp_pipe || mshr_lsu_rsp_valid_i;
-    end
-  end
-
-  // Payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (rsp_pipe || mshr_lsu_rsp_valid_i) begin
-      rsp_q <= rsp_d;
-    end
-  end
-
-  assign lsu_core_rsp_valid_o = rsp_valid_q;
-  assign lsu_core_rsp_o       = rsp_q;
+  assign lsu_vb_alloc_valid_s2_o     = s2_ctl_q.vb_alloc;
+  assign lsu_vb_alloc_s2_o           = s2_ctl_q.vb;
+  assign lsu_mshr_sc_done_s2_o       = s2_ctl_q.sc_done;
 
   // Replay queue and reservation
 
@@ -832,7 +524,7 @@ module bb_lsu
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .set_i             (s2_ctl_q.lr_set),
-      .set_line_i        (addr_line(s2_access_q.addr)),
+      .set_line_i        (s2_line),
       .clear_all_i       (s1_resv_clear_all || pwr_lsu_flush_active_i),
       .clear_line_valid_i(s1_resv_clear_line_valid),
       .clear_line_i      (s1_resv_clear_line),
@@ -842,11 +534,23 @@ module bb_lsu
 
   // Store buffer
 
-  // Clock the buffer for a write, while an entry waits to drain and while a drain is in S1. The
-  // S1 term stands for the drain done and cancel pulses, which come late from the tag compare.
+  // Cancel a drain that lost its open slot to the core
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_drain_lost_q <= 1'b0;
+    end else begin
+      sb_drain_lost_q <= sb_drain_lost;
+    end
+  end
+
+  assign sb_drain_cancel = sb_cancel_s1 || sb_drain_lost_q;
+
+  // Clock the buffer for a write, while an entry waits to drain and while a drain is in S1 or
+  // cancelled. The S1 term stands for the drain done and cancel pulses, which come late from
+  // the tag compare.
   assign sb_drain_s1 = s1_valid_q && ((s1_op_q.src == SRC_FORCED) || (s1_op_q.src == SRC_DRAIN));
-  assign sb_clk_en = sb_write_valid || sb_drain_valid || sb_drain_s1 || pwr_lsu_cg_override_i ||
-      !rst_ni;
+  assign sb_clk_en = sb_write_valid || sb_drain_valid || sb_drain_s1 || sb_drain_lost_q ||
+      pwr_lsu_cg_override_i || !rst_ni;
 
   bb_clock_gate u_sb_clock_gate (
       .clk_i    (clk_i),
@@ -882,7 +586,7 @@ module bb_lsu
   // Core port control
 
   // Close the port from an atomic or FENCE until its response
-  assign atomic_clear = (s1_rsp && s1_rsp_atomic) || (s2_rsp && (s2_access_q.op == OP_LR)) ||
+  assign atomic_clear = (s1_rsp && s1_rsp_atomic) || (s2_rsp && (s2_op == OP_LR)) ||
       s3_rsp || (atomic_mshr_q && mshr_lsu_rsp_valid_i && !rsp_pipe);
   assign atomic_busy_d = (core_fire && op_is_atomic(
       core_lsu_req_i.op
@@ -900,20 +604,38 @@ module bb_lsu
     end
   end
 
-  // Ready never looks at this cycle's request
-  assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !snp_lsu_op_valid_i && !snp_lsu_op_soon_i &&
-      !mshr_lsu_op_valid_i && !sb_full && !(s0_valid && s0_op.phased) &&
-      !s1_snoop && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
+  // Ready never looks at this cycle's request. A late answer waiting in the MSHR file closes
+  // the port for a cycle so that the answer reaches the response register.
+  assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !snp_lsu_op_valid_i &&
+      !snp_lsu_op_soon_i && !mshr_lsu_op_valid_i && !mshr_lsu_rsp_pending_i && !sb_full &&
+      !(s0_valid && s0_op.phased) && !s1_snoop_q && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
 
+  // Keep an inverted copy of ready for the prediction select, and remember whether the core
+  // sent anything, which decides whether a drain may bid for an open slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      ready_q     <= 1'b0;
+      ready_n_q   <= 1'b1;
+      core_seen_q <= 1'b0;
     end else begin
-      ready_q <= ready_d;
+      ready_q     <= ready_d;
+      ready_n_q   <= !ready_d;
+      core_seen_q <= core_lsu_req_valid_i;
     end
   end
 
   assign lsu_core_req_ready_o = ready_q;
+
+  // Hold installs while a snoop op is announced, waits, or is in S0 or S1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_hold_q <= 1'b0;
+    end else begin
+      snoop_hold_q <= snp_lsu_op_soon_i || snp_lsu_op_valid_i;
+    end
+  end
+
+  assign lsu_arr_snoop_hold_o = snoop_hold_q;
 
   // Report idle only with the port shut and nothing in flight
   assign idle_d = !ready_d && rq_empty_next && !s0_valid && !s1_valid_q && (s2_ctl_q == '0) &&

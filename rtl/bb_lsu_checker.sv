@@ -32,20 +32,31 @@ module bb_lsu_checker
     input logic       lsu_mshr_merge_valid_s1_o,
     input logic       lsu_mshr_rsp_ready_o,
     input logic       snp_lsu_op_valid_i,
+    input logic       snp_lsu_op_soon_i,
     input logic       lsu_snp_op_ready_o,
     input logic       lsu_snp_result_valid_s1_o,
     input logic       pwr_lsu_port_close_i,
     input logic       pwr_lsu_flush_valid_i,
     input logic       lsu_pwr_flush_ready_o,
     input logic       lsu_pwr_flush_done_s1_o,
+    input logic       lsu_arr_snoop_hold_o,
+    input logic       mshr_lsu_rsp_pending_i,
+    input set_t       lsu_arr_state_set_s1_o,
 
     // Pipeline state
+    input logic                                   ready_n_q,
     input logic                                   s0_pred_read,
     input logic                                   s0_follow,
     input logic                                   core_fire,
     input logic      [                       5:0] s0_grants,
     input logic                                   s1_valid_q,
     input pipe_op_t                               s1_op_q,
+    input logic                                   s1_snoop_q,
+    input logic                                   s1_phased_q,
+    input logic                                   s1_install_q,
+    input set_t                                   s1_install_set_q,
+    input way_t                                   s1_install_way_q,
+    input utag_t                                  s1_install_utag_q,
     input logic                                   s1_wait,
     input logic                                   s1_divert,
     input logic                                   s1_rd,
@@ -70,6 +81,7 @@ module bb_lsu_checker
     input logic                                   sb_drain_issue,
     input logic                                   sb_drain_done,
     input logic                                   sb_drain_cancel,
+    input logic                                   sb_drain_lost_q,
     input logic                                   atomic_busy_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -78,6 +90,16 @@ module bb_lsu_checker
   localparam logic [COUNT_W-1:0] RQ_FULL = COUNT_W'(REPLAY_DEPTH);
 
   logic tag_read_q;
+
+  // A reset that is low from time zero has no falling edge in simulation, so the flops keep
+  // their random start values until the first clock edge. The reset checks begin after it.
+  /* verilator lint_off PROCASSINIT */
+  bit   clocked_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    clocked_q <= 1'b1;
+  end
 
   // Remember which S1 ops read their tags
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,12 +110,88 @@ module bb_lsu_checker
     end
   end
 
+  // Install hold
+  a_snoop_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_lsu_op_valid_i || (s1_valid_q && (s1_op_q.src == SRC_SNOOP))
+                   |-> lsu_arr_snoop_hold_o);
+
+  a_snoop_hold_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_lsu_op_soon_i || snp_lsu_op_valid_i |=> lsu_arr_snoop_hold_o);
+
+  // Copies of the ready and S1 flops
+  a_ready_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_n_q == !lsu_core_req_ready_o);
+
+  a_s1_snoop_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_snoop_q == (s1_valid_q && (s1_op_q.src == SRC_SNOOP)));
+
+  a_s1_phased_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_phased_q == (s1_valid_q && s1_op_q.phased));
+
+  a_s1_install_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_install_q == (s1_valid_q && (s1_op_q.src == SRC_MSHR) &&
+                   (s1_op_q.mop == MOP_INSTALL)));
+
+  a_s1_install_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_install_q |-> (s1_install_set_q == addr_set(
+      s1_op_q.access.addr
+  )) && (s1_install_way_q == s1_op_q.way) && (s1_install_utag_q == tag_utag(
+      s1_op_q.tag
+  )));
+
+  a_s1_state_set_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_valid_q |-> lsu_arr_state_set_s1_o == addr_set(
+      s1_op_q.access.addr
+  ));
+
+  a_s1_burst_set_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_arr_snp_burst_valid_s1_o |->
+                   lsu_arr_snp_burst_s1_o.set == addr_set(
+      s1_op_q.access.addr
+  ));
+
+  // Grants to other units only while the port is closed
+  a_grants_with_ready_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_snp_op_ready_o || lsu_mshr_op_ready_o || lsu_pwr_flush_ready_o ||
+                   lsu_arr_tag_wr_s0_o |-> !lsu_core_req_ready_o);
+
+  // A drain that lost its slot to the core is cancelled and nothing else
+  a_sb_drain_lost_cancels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sb_drain_lost_q |-> sb_drain_cancel && !sb_drain_done);
+
+  // A waiting late answer closes the port in the next cycle
+  a_rsp_pending_closes_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      mshr_lsu_rsp_pending_i
+  ) |-> !lsu_core_req_ready_o);
+
+  // Phased reads own the bank read
+  a_phased_read_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd |-> s1_phased_q);
+
+  a_no_prediction_under_phased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_phased_q |-> !s0_pred_read);
+
   // Reset
   a_no_rsp_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !lsu_core_rsp_valid_o);
+  assert property (@(posedge clk_i) clocked_q && !rst_ni && $past(
+      !rst_ni
+  ) |-> !lsu_core_rsp_valid_o);
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !lsu_core_req_ready_o);
+  assert property (@(posedge clk_i) clocked_q && !rst_ni && $past(
+      !rst_ni
+  ) |-> !lsu_core_req_ready_o);
 
   // Handshakes
   a_snp_ready_needs_valid :
@@ -176,18 +274,24 @@ module bb_lsu_checker
   a_rq_head_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rq_head_valid && !s0_grants[3] && !rq_cancel_push && !s1_divert
-                   |=> rq_head_valid && (rq_head == $past(rq_head)));
+                   |=> rq_head_valid && (rq_head == $past(
+      rq_head
+  )));
 
   a_rq_second_moves_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s0_grants[3] && (rq_count == RQ_FULL) && !rq_cancel_push && !s1_divert
-                   |=> rq_head_valid && (rq_head == $past(rq_second)));
+                   |=> rq_head_valid && (rq_head == $past(
+      rq_second
+  )));
 
   a_rq_push_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (rq_cancel_push || s1_divert) && !s0_follow && !s0_grants[3]
                    && (rq_count == RQ_FULL - 1'b1)
-                   |=> (rq_count == RQ_FULL) && (rq_second == $past(rq_head)));
+                   |=> (rq_count == RQ_FULL) && (rq_second == $past(
+      rq_head
+  )));
 
   a_rq_cancel_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_cancel_push && s1_divert));
@@ -287,18 +391,29 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .lsu_mshr_merge_valid_s1_o(lsu_mshr_merge_valid_s1_o),
     .lsu_mshr_rsp_ready_o(lsu_mshr_rsp_ready_o),
     .snp_lsu_op_valid_i(snp_lsu_op_valid_i),
+    .snp_lsu_op_soon_i(snp_lsu_op_soon_i),
     .lsu_snp_op_ready_o(lsu_snp_op_ready_o),
     .lsu_snp_result_valid_s1_o(lsu_snp_result_valid_s1_o),
     .pwr_lsu_port_close_i(pwr_lsu_port_close_i),
     .pwr_lsu_flush_valid_i(pwr_lsu_flush_valid_i),
     .lsu_pwr_flush_ready_o(lsu_pwr_flush_ready_o),
     .lsu_pwr_flush_done_s1_o(lsu_pwr_flush_done_s1_o),
+    .lsu_arr_snoop_hold_o(lsu_arr_snoop_hold_o),
+    .mshr_lsu_rsp_pending_i(mshr_lsu_rsp_pending_i),
+    .lsu_arr_state_set_s1_o(lsu_arr_state_set_s1_o),
+    .ready_n_q(ready_n_q),
     .s0_pred_read(s0_pred_read),
     .s0_follow(s0_follow),
     .core_fire(core_fire),
     .s0_grants({flush_grant, sb_grant, rq_grant, mshr_grant, snp_grant, core_fire}),
     .s1_valid_q(s1_valid_q),
     .s1_op_q(s1_op_q),
+    .s1_snoop_q(s1_snoop_q),
+    .s1_phased_q(s1_phased_q),
+    .s1_install_q(s1_install_q),
+    .s1_install_set_q(s1_install_set_q),
+    .s1_install_way_q(s1_install_way_q),
+    .s1_install_utag_q(s1_install_utag_q),
     .s1_wait(s1_wait),
     .s1_divert(s1_divert),
     .s1_rd(s1_rd),
@@ -323,5 +438,6 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .sb_drain_issue(sb_drain_issue),
     .sb_drain_done(sb_drain_done),
     .sb_drain_cancel(sb_drain_cancel),
+    .sb_drain_lost_q(sb_drain_lost_q),
     .atomic_busy_q(atomic_busy_q)
 );
