@@ -171,7 +171,7 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - MSHR op grant (``lsu_mshr_op_ready_o``)
      - the ready flop, the snoop op valid, the MSHR op, the S1 phased and snoop flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
    * - replay queue pop
-     - as the MSHR op grant, and the queue head, its hold flop, the store buffer empty flag and the MSHR busy and empty flags
+     - the ready flop, the snoop and MSHR op valids, the queue head, its hold flop, the S1 phased and snoop flags, the burst busy flop, the write flops, the store buffer empty flag and the MSHR busy and empty flags
    * - store drain issue, ready low
      - as the replay queue pop, and the store buffer head
    * - store drain issue, ready high
@@ -181,11 +181,11 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - tag and duplicate tag write of an install
      - the MSHR op grant and the MSHR op
    * - prediction set and load flag
-     - a copy of the ready flop, then the core request (ready high) or the MSHR op and the queue head (ready low)
+     - a copy of the ready flop, then the core request (ready high), or the MSHR op valid, the MSHR op and the queue head (ready low)
    * - bank read from S0 or from S1
      - the S1 phased flag
 
-With ready low, a valid snoop op keeps every other source out even while it waits, so the grant to the MSHR file never depends on the grant to the snoop controller. A snoop op waits in S0 while the bank write register holds a write to its set (and its way, when the way is known), while S1 holds a store writer to its line, or while the AMO stage holds an AMO to its line, so that its burst reads the newest data. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
+With ready low, a valid snoop op or MSHR op keeps every lower source out even while it waits, so no grant to one unit depends on the grant to another. An MSHR replay waits while a phased read or a snoop op is in S1 or a snoop burst runs, and a replayed store, SC or AMO also waits for the write flops. A snoop op waits in S0 while the bank write register holds a write to its set (and its way, when the way is known), while S1 holds a store writer to its line, or while the AMO stage holds an AMO to its line, so that its burst reads the newest data. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
 
 With ready high, a store drain bids for the slot only when the core sent no request in the cycle before. The store buffer is told of the issue without the core's valid. When the core sends a request in that slot after all, the core op takes S0 and the drain is cancelled in the next cycle from a flop, so that the store buffer offers the same entry again a cycle later. A core store to the dword of that entry, arriving in S1 in the cancel cycle, waits in the replay queue as it would behind a real drain.
 

@@ -113,7 +113,6 @@ module bb_lsu_s0
   logic                  snp_ok;
   logic                  mshr_writer;
   logic                  mshr_ok;
-  logic                  mshr_request;
   logic                  rq_atomic;
   logic                  rq_writer;
   logic                  rq_ok;
@@ -175,7 +174,6 @@ module bb_lsu_s0
       (mshr_lsu_op_i.access.op == OP_SC) || (AMO_EN && (mshr_lsu_op_i.access.op == OP_AMO));
   assign mshr_ok = (mshr_lsu_op_i.kind != MOP_REPLAY) ||
       (!read_block && !(mshr_writer && wr_busy_soon));
-  assign mshr_request = mshr_lsu_op_valid_i && mshr_ok;
 
   assign rq_atomic = op_is_atomic(rq_head_i.op);
   assign rq_writer = (rq_head_i.op == OP_SC) || (AMO_EN && (rq_head_i.op == OP_AMO));
@@ -199,15 +197,15 @@ module bb_lsu_s0
 
   // S0 grants
 
-  // With ready low, the sources are served in priority order of their requests. A snoop that
-  // has an op keeps every other source out even while it waits for a bank write, so that no
-  // grant to one unit depends on the grant to another.
+  // With ready low, a snoop op or MSHR op that is valid keeps every lower source out even
+  // while it waits, so that no grant to one unit depends on the grant to another.
   assign snp_grant = !ready_i && snp_lsu_op_valid_i && snp_ok;
-  assign mshr_grant = !ready_i && !snp_lsu_op_valid_i && mshr_request;
-  assign rq_grant = !ready_i && !snp_lsu_op_valid_i && !mshr_request && rq_ok;
-  assign sb_grant_closed = !ready_i && !snp_lsu_op_valid_i && !mshr_request && !rq_ok && sb_ok;
-  assign flush_grant = !ready_i && !snp_lsu_op_valid_i && !mshr_request && !rq_ok && !sb_ok &&
-      pwr_lsu_flush_valid_i;
+  assign mshr_grant = !ready_i && !snp_lsu_op_valid_i && mshr_lsu_op_valid_i && mshr_ok;
+  assign rq_grant = !ready_i && !snp_lsu_op_valid_i && !mshr_lsu_op_valid_i && rq_ok;
+  assign sb_grant_closed = !ready_i && !snp_lsu_op_valid_i && !mshr_lsu_op_valid_i && !rq_ok &&
+      sb_ok;
+  assign flush_grant = !ready_i && !snp_lsu_op_valid_i && !mshr_lsu_op_valid_i && !rq_ok &&
+      !sb_ok && pwr_lsu_flush_valid_i;
 
   // With ready high, the core owns S0. A drain is issued for the slot after an idle core cycle
   // without looking at the core valid, and it is cancelled in the next cycle when the core takes
@@ -261,7 +259,7 @@ module bb_lsu_s0
       other_op.snp_msg     = snp_lsu_op_i.msg;
       other_op.way         = snp_lsu_op_i.way;
       other_op.way_known   = SNOOP_FILTER_EN && snp_lsu_op_i.way_known;
-    end else if (mshr_request) begin
+    end else if (mshr_lsu_op_valid_i) begin
       other_op.src     = SRC_MSHR;
       other_op.mop     = mshr_lsu_op_i.kind;
       other_op.mshr_id = mshr_lsu_op_i.id;
@@ -333,7 +331,7 @@ module bb_lsu_s0
   assign other_load = (mshr_grant && (mshr_lsu_op_i.kind == MOP_REPLAY) &&
       (mshr_lsu_op_i.access.op == OP_LOAD)) ||
       (rq_grant && (rq_head_i.op == OP_LOAD) && (rq_head_i.strb != '0));
-  assign other_pred_addr = mshr_request ? mshr_lsu_op_i.access.addr : rq_head_i.addr;
+  assign other_pred_addr = mshr_lsu_op_valid_i ? mshr_lsu_op_i.access.addr : rq_head_i.addr;
 
   assign pred_load = ready_n_i ? other_load : core_load;
   assign pred_addr = ready_n_i ? other_pred_addr : core_lsu_req_i.addr;
