@@ -169,9 +169,9 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - snoop op grant (``lsu_snp_op_ready_o``)
      - the ready flop, the snoop op, the bank write register, the S1 op and the AMO stage
    * - MSHR op grant (``lsu_mshr_op_ready_o``)
-     - the ready flop, the snoop op valid, the MSHR op, the S1 phased and snoop flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
+     - the ready flop, the snoop op valid, the MSHR op, the S1 phased, snoop and install flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
    * - replay queue pop
-     - the ready flop, the snoop and MSHR op valids, the queue head, its hold flop, the S1 phased and snoop flags, the burst busy flop, the write flops, the store buffer empty flag and the MSHR busy and empty flags
+     - the ready flop, the snoop and MSHR op valids, the queue head, its hold flop, the S1 phased, snoop and install flags, the burst busy flop, the write flops, the store buffer empty flag and the MSHR busy and empty flags
    * - store drain issue, ready low
      - as the replay queue pop, and the store buffer head
    * - store drain issue, ready high
@@ -185,7 +185,7 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - bank read from S0 or from S1
      - the S1 phased flag
 
-With ready low, a valid snoop op or MSHR op keeps every lower source out even while it waits, so no grant to one unit depends on the grant to another. An MSHR replay waits while a phased read or a snoop op is in S1 or a snoop burst runs, and a replayed store, SC or AMO also waits for the write flops. A snoop op waits in S0 while the bank write register holds a write to its set (and its way, when the way is known), while S1 holds a store writer to its line, or while the AMO stage holds an AMO to its line, so that its burst reads the newest data. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
+With ready low, a valid snoop op or MSHR op keeps every lower source out even while it waits, so no grant to one unit depends on the grant to another. An MSHR replay or replay queue op waits while a phased read, a snoop op or an install op is in S1 or a snoop burst runs, and a replayed store, SC or AMO also waits for the write flops. A snoop op waits in S0 while the bank write register holds a write to its set (and its way, when the way is known), while S1 holds a store writer to its line, or while the AMO stage holds an AMO to its line, so that its burst reads the newest data. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
 
 With ready high, a store drain bids for the slot only when the core sent no request in the cycle before. The store buffer is told of the issue without the core's valid. When the core sends a request in that slot after all, the core op takes S0 and the drain is cancelled in the next cycle from a flop, so that the store buffer offers the same entry again a cycle later. A core store to the dword of that entry, arriving in S1 in the cancel cycle, waits in the replay queue as it would behind a real drain.
 
@@ -310,7 +310,7 @@ The copy reader takes a request when it is idle, so ``arr_vb_copy_ready_o`` is t
 Way prediction
 --------------
 
-Each way of a set has a 5-bit utag, which is the tag folded by XOR (tag bit i goes to utag bit i mod 5). It is written in S2 of the install op. In S0 the utag of a core load is compared with the utags of the valid ways of its set, using the state and utag read combinationally from the request.
+Each way of a set has a 5-bit utag, which is the tag folded by XOR (tag bit i goes to utag bit i mod 5). It is written in S2 of the install op. No replay enters S0 while an install op is in S1, so a replayed load finds the new utag through the write bypass of the arrays. In S0 the utag of a core load is compared with the utags of the valid ways of its set, using the state and utag read combinationally from the request.
 
 ===================== =============================================================
 utag matches in S0    Result

@@ -167,9 +167,6 @@ module bb_lsu
   logic                          s1_snoop_q;
   logic                          s1_phased_q;
   logic                          s1_install_q;
-  set_t                          s1_install_set_q;
-  way_t                          s1_install_way_q;
-  utag_t                         s1_install_utag_q;
   set_t                          s1_state_set_q;
   set_t                          s1_burst_set_q;
   access_t                       s1_access;
@@ -272,9 +269,6 @@ module bb_lsu
       .s1_snoop_i              (s1_snoop_q),
       .s1_phased_i             (s1_phased_q),
       .s1_install_i            (s1_install_q),
-      .s1_install_set_i        (s1_install_set_q),
-      .s1_install_way_i        (s1_install_way_q),
-      .s1_install_utag_i       (s1_install_utag_q),
       .s1_rd_i                 (s1_rd),
       .s1_hit_way_i            (s1_hit_way),
       .s2_amo_i                (s2_ctl_q.amo),
@@ -341,11 +335,6 @@ module bb_lsu
     end
     if (snp_grant) begin
       s1_burst_set_q <= line_set(snp_lsu_op_i.line);
-    end
-    if (lsu_arr_tag_wr_s0_o) begin
-      s1_install_set_q  <= mshr_lsu_op_i.set;
-      s1_install_way_q  <= mshr_lsu_op_i.way;
-      s1_install_utag_q <= tag_utag(mshr_lsu_op_i.tag);
     end
   end
 

@@ -54,9 +54,6 @@ module bb_lsu_checker
     input logic                                   s1_snoop_q,
     input logic                                   s1_phased_q,
     input logic                                   s1_install_q,
-    input set_t                                   s1_install_set_q,
-    input way_t                                   s1_install_way_q,
-    input utag_t                                  s1_install_utag_q,
     input logic                                   s1_wait,
     input logic                                   s1_divert,
     input logic                                   s1_rd,
@@ -137,14 +134,6 @@ module bb_lsu_checker
                    s1_install_q == (s1_valid_q && (s1_op_q.src == SRC_MSHR) &&
                    (s1_op_q.mop == MOP_INSTALL)));
 
-  a_s1_install_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s1_install_q |-> (s1_install_set_q == addr_set(
-      s1_op_q.access.addr
-  )) && (s1_install_way_q == s1_op_q.way) && (s1_install_utag_q == tag_utag(
-      s1_op_q.tag
-  )));
-
   a_s1_state_set_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s1_valid_q |-> lsu_arr_state_set_s1_o == addr_set(
@@ -178,6 +167,10 @@ module bb_lsu_checker
   // Phased reads own the bank read
   a_phased_read_flagged :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd |-> s1_phased_q);
+
+  a_no_prediction_under_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s1_install_q |-> !s0_pred_read && !s0_grants[3]);
 
   a_no_prediction_under_phased :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_phased_q |-> !s0_pred_read);
@@ -411,9 +404,6 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .s1_snoop_q(s1_snoop_q),
     .s1_phased_q(s1_phased_q),
     .s1_install_q(s1_install_q),
-    .s1_install_set_q(s1_install_set_q),
-    .s1_install_way_q(s1_install_way_q),
-    .s1_install_utag_q(s1_install_utag_q),
     .s1_wait(s1_wait),
     .s1_divert(s1_divert),
     .s1_rd(s1_rd),

@@ -64,9 +64,6 @@ module bb_lsu_s0
     input logic       s1_snoop_i,
     input logic       s1_phased_i,
     input logic       s1_install_i,
-    input set_t       s1_install_set_i,
-    input way_t       s1_install_way_i,
-    input utag_t      s1_install_utag_i,
     input logic       s1_rd_i,
     input way_t       s1_hit_way_i,
     input logic       s2_amo_i,
@@ -143,7 +140,6 @@ module bb_lsu_s0
   paddr_t                pred_addr;
   set_t                  pred_set;
   utag_t                 pred_utag;
-  logic                  install_here;
   logic       [WAYS-1:0] pred_match;
   logic       [WAYS-1:0] pred_alone;
   logic                  pred_one;
@@ -156,8 +152,10 @@ module bb_lsu_s0
   assign s1_writer = s1_valid_i && s1_op_i.writer;
   assign s1_store_writer = s1_writer && (s1_op_i.access.op != OP_AMO);
 
-  // Bank reads stay clear of a phased read in S1 and of every snoop burst
-  assign read_block = s1_phased_i || s1_snoop_i || arr_lsu_snp_burst_busy_i;
+  // Bank reads stay clear of a phased read in S1 and of every snoop burst. Replays also wait
+  // while an install op is in S1, so that their prediction sees its utag through the write
+  // bypass of the arrays and needs no bypass of its own.
+  assign read_block = s1_phased_i || s1_snoop_i || s1_install_i || arr_lsu_snp_burst_busy_i;
   assign wr_busy_soon = wr_valid_i || s1_writer || s2_amo_i || s3_valid_i;
 
   // A snoop waits for a pending bank write so that its burst reads the new data. An AMO that
@@ -338,17 +336,10 @@ module bb_lsu_s0
   assign pred_set = addr_set(pred_addr);
   assign pred_utag = tag_utag(addr_tag(pred_addr));
 
-  // Count an install now in S1 as already valid in its way
-  assign install_here = s1_install_i && (s1_install_set_i == pred_set);
-
   always_comb begin
     for (int unsigned w = 0; w < WAYS; w++) begin
-      if (install_here && (s1_install_way_i == way_t'(w))) begin
-        pred_match[w] = (s1_install_utag_i == pred_utag);
-      end else begin
-        pred_match[w] = state_valid(arr_lsu_pred_state_s0_i[w]) &&
-            (arr_lsu_pred_utag_s0_i[w] == pred_utag);
-      end
+      pred_match[w] = state_valid(arr_lsu_pred_state_s0_i[w]) &&
+          (arr_lsu_pred_utag_s0_i[w] == pred_utag);
     end
   end
 
