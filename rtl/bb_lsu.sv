@@ -309,7 +309,8 @@ module bb_lsu
   assign s1_valid_d = s0_valid && !s0_follow;
 
   // The S1 flags and set copies below repeat fields of the S1 op. Each copy has its own
-  // consumers, so that the S1 op flops keep a small fanout.
+  // consumers, so that the S1 op flops keep a small fanout. Every copy is loaded under its own
+  // enable or from its own decode, which keeps synthesis from merging it back into the original.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q   <= 1'b0;
@@ -600,7 +601,8 @@ module bb_lsu
       !(s0_valid && s0_op.phased) && !s1_snoop_q && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
 
   // Keep an inverted copy of ready for the prediction select, and remember whether the core
-  // sent anything, which decides whether a drain may bid for an open slot
+  // sent anything, which decides whether a drain may bid for an open slot. The copy is inverted
+  // so that synthesis does not merge it with the ready flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q     <= 1'b0;
