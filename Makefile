@@ -62,6 +62,7 @@ elab:
 # Unit and top-level tests
 test:
 	@bash dv/run_tests.sh $(BUILD)
+	@bash dv/gating/run.sh $(BUILD)
 
 # Protocol and pipeline models
 # The pipeline model fires one rule per clock cycle, so rumur's own deadlock check would flag

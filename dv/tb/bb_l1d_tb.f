@@ -6,3 +6,4 @@ dv/tb/bb_l1d_tb_tests.sv
 dv/tb/bb_l1d_tb_probes.sv
 dv/tb/bb_l1d_tb.sv
 dv/tb/bb_l1d_tb_cover.sv
+dv/tb/bb_l1d_tb_port_trace.sv

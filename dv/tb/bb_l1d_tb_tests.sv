@@ -110,6 +110,7 @@ package bb_l1d_tb_tests_pkg;
         "race_shared_fill_stores_lost": race_shared_fill_stores_lost();
         "race_snoop_atomic": race_snoop_atomic();
         "review_writeback_crossing": review_writeback_crossing();
+        "clock_gating": clock_gating();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1435,6 +1436,78 @@ package bb_l1d_tb_tests_pkg;
                      "<=", 14.0);
       tb_log::figure("maximum snoop latency on a hit without data", real'(env.monitor.max_hit_latency),
                      "cycles", "<=", 6.0);
+      env.final_readback();
+    endtask
+
+    // clock_gating: fixed traffic for comparing the port trace of the clock-gating builds, with
+    // CTRL.CLOCK_OVERRIDE set after every attach under +clock_override
+    task clock_gating();
+      bit [31:0] control;
+      control = $test$plusargs("clock_override") ? 32'h1 : 32'h0;
+      tb_log::info($sformatf("CTRL.CLOCK_OVERRIDE %0d", control[0]));
+      bring_up();
+      write_reg(REG_CTRL, control);
+      cfg.peer_percent = 10;
+
+      // Random mix
+      tb_log::info("random mix");
+      make_pools(16, 24, 2, 27'hC000);
+      run_stream(2000);
+      env.stop_peers();
+      env.wait_quiet();
+
+      // Flush with traffic in flight
+      tb_log::info("FLUSH with traffic in flight");
+      make_pools(16, 24, 2, 27'hC100);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(600);
+      write_reg(REG_CMD, CMD_FLUSH);
+      env.core.paused = 1'b1;
+      env.core.stream_remaining = 0;
+      wait_status(STATUS_ATTACHED, 10000, "end of flush");
+      env.core.paused = 1'b0;
+      env.stop_peers();
+      env.wait_quiet();
+
+      // Power down with traffic in flight, then wake
+      tb_log::info("POWER_DOWN with traffic in flight, then ATTACH");
+      make_pools(16, 24, 2, 27'hC200);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(700);
+      write_reg(REG_CMD, CMD_POWER_DOWN);
+      env.core.paused = 1'b1;
+      env.core.stream_remaining = 0;
+      wait_status(STATUS_DETACHED, 10000, "power-down");
+      env.stop_peers();
+      env.wait_fabric_quiet();
+      env.wait_cycles(40);
+      write_reg(REG_CMD, CMD_ATTACH);
+      wait_status(STATUS_ATTACHED, 1000, "attach after power-down");
+      env.core.paused = 1'b0;
+      env.wait_quiet();
+
+      // Reset in mid-traffic
+      tb_log::info("reset in mid-traffic");
+      make_pools(16, 24, 2, 27'hC300);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(800);
+      env.stop_peers();
+      env.assert_reset(3);
+      env.coherence.forget_all();
+      env.core.shared_lines.delete();
+      env.core.private_lines.delete();
+      env.core.atomic_lines.delete();
+      wait (vif.rst_n);
+      bring_up();
+      write_reg(REG_CTRL, control);
+      env.wait_quiet();
+
+      // Traffic after the reset
+      tb_log::info("random mix after the reset");
+      make_pools(16, 24, 2, 27'hC400);
+      run_stream(1500);
+      env.stop_peers();
+      env.wait_quiet();
       env.final_readback();
     endtask
 
