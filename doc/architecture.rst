@@ -513,7 +513,9 @@ The block leaves reset in ``PWR_DETACHED`` with an attach pending, so it attache
 Flush walk
 ~~~~~~~~~~
 
-A FLUSH or POWER_DOWN command closes the port and then waits 3 cycles before it trusts ``lsu_pwr_idle_i`` and ``mshr_pwr_empty_i``, because a request accepted in the closing cycle shows up in those flags only later. Once the pipeline, replay queue, store buffer and MSHRs are empty, the walk issues one flush op per set, from set 0 to set 127.
+A FLUSH or POWER_DOWN command closes the port. Once the pipeline, replay queue, store buffer and MSHRs are empty (``lsu_pwr_idle_i`` and ``mshr_pwr_empty_i`` high), the walk issues one flush op per set, from set 0 to set 127.
+
+No wait is needed after the close. The core port's ready is registered, and a request can still be accepted in the cycle after the command. The pipeline's idle flag is registered from the same cycle as ready and is never high together with it, and it stays low until that request has reached the MSHR file. The top-level test ``flush_closing_cycle`` places misses in that cycle.
 
 A flush op reads the tags in S0. In S1 it picks the lowest valid way and evicts it like an evict op when a victim entry is free. The op reports ``lsu_pwr_flush_done_s1_o`` and, when a valid way remains in the set (including one not evicted for lack of space), ``lsu_pwr_flush_more_s1_o``. The walk then issues the same set again. Snoops keep their priority in S0 during the walk. ``pwr_lsu_flush_active_o`` is high during the walk and clears the LR reservation.
 

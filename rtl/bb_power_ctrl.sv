@@ -48,11 +48,6 @@ module bb_power_ctrl
   localparam int unsigned COUNTERS = $bits(events_t);
   localparam set_t LAST_SET = set_t'(SETS - 1);
 
-  // Wait this many cycles after closing the port before trusting the idle inputs, because a
-  // request accepted in the closing cycle shows up in the pipeline and MSHR flags only later.
-  localparam int unsigned CLOSE_SETTLE = 3;
-  localparam int unsigned SETTLE_W = $clog2(CLOSE_SETTLE + 1);
-
   typedef enum logic [3:0] {
     PWR_DETACHED     = 4'd0,
     PWR_ATTACH_REQ   = 4'd1,
@@ -72,8 +67,6 @@ module bb_power_ctrl
   logic                                         attach_pending_d;
   logic                                         power_down_q;
   logic                                         power_down_d;
-  logic       [SETTLE_W-1:0]                    settle_q;
-  logic       [SETTLE_W-1:0]                    settle_d;
   logic                                         flush_valid_q;
   logic                                         flush_valid_d;
   set_t                                         flush_set_q;
@@ -201,7 +194,6 @@ module bb_power_ctrl
     state_d          = state_q;
     attach_pending_d = attach_pending_q || cmd_attach;
     power_down_d     = power_down_q;
-    settle_d         = settle_q;
     flush_valid_d    = flush_valid_q;
     flush_set_d      = flush_set_q;
     flush_set_en     = 1'b0;
@@ -234,15 +226,15 @@ module bb_power_ctrl
       PWR_ATTACHED: begin
         if (cmd_flush || cmd_power_down) begin
           power_down_d = cmd_power_down;
-          settle_d     = SETTLE_W'(CLOSE_SETTLE);
           state_d      = PWR_FLUSH_DRAIN;
         end
       end
 
+      // The port can still take a request in the cycle after the command, because ready is
+      // registered. The pipeline's idle flag is registered from the same cycle and is never high
+      // together with ready, so the walk cannot start ahead of that request.
       PWR_FLUSH_DRAIN: begin
-        if (settle_q != '0) begin
-          settle_d = settle_q - 1'b1;
-        end else if (lsu_pwr_idle_i && mshr_pwr_empty_i) begin
+        if (lsu_pwr_idle_i && mshr_pwr_empty_i) begin
           flush_valid_d = 1'b1;
           flush_set_d   = '0;
           flush_set_en  = 1'b1;
@@ -303,7 +295,6 @@ module bb_power_ctrl
       state_q          <= PWR_DETACHED;
       attach_pending_q <= 1'b1;
       power_down_q     <= 1'b0;
-      settle_q         <= '0;
       flush_valid_q    <= 1'b0;
       req_valid_q      <= 1'b0;
       req_msg_q        <= REQ_ATTACH;
@@ -312,7 +303,6 @@ module bb_power_ctrl
       state_q          <= state_d;
       attach_pending_q <= attach_pending_d;
       power_down_q     <= power_down_d;
-      settle_q         <= settle_d;
       flush_valid_q    <= flush_valid_d;
       req_valid_q      <= req_valid_d;
       req_msg_q        <= req_msg_d;

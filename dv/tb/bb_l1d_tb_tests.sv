@@ -111,6 +111,7 @@ package bb_l1d_tb_tests_pkg;
         "race_snoop_atomic": race_snoop_atomic();
         "review_writeback_crossing": review_writeback_crossing();
         "clock_gating": clock_gating();
+        "flush_closing_cycle": flush_closing_cycle();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1508,6 +1509,62 @@ package bb_l1d_tb_tests_pkg;
       run_stream(1500);
       env.stop_peers();
       env.wait_quiet();
+      env.final_readback();
+    endtask
+
+    // flush_closing_cycle: misses to the first sets presented at every offset around a
+    // POWER_DOWN, so that one is accepted in the last cycle the port is ready. The walk must
+    // leave no line behind when the block detaches.
+    task flush_closing_cycle();
+      int unsigned closing_accepts;
+      bring_up();
+      closing_accepts = 0;
+      for (int offset = 0; offset < 5; offset++) begin
+        core_access      accesses[$];
+        longint unsigned last_ready;
+        bit              detached;
+        tb_log::info($sformatf("POWER_DOWN with misses presented %0d cycles after the write starts", offset));
+
+        // Start the command and the misses together, and note the last cycle with the port
+        // ready, read after the core has stepped
+        detached = 1'b0;
+        last_ready = 0;
+        fork
+          begin
+            write_reg(REG_CMD, CMD_POWER_DOWN);
+            wait_status(STATUS_DETACHED, 10000, "power-down");
+            detached = 1'b1;
+          end
+          begin
+            env.wait_cycles(offset);
+            accesses.push_back(load(addr_at(line_at(27'hD000 + offset, 0), 1), 8'hFF, "load miss"));
+            accesses.push_back(store(addr_at(line_at(27'hD100 + offset, 0), 2), 8'hFF, "store miss"));
+            accesses.push_back(load(addr_at(line_at(27'hD200 + offset, 1), 3), 8'hFF, "load miss"));
+          end
+          while (!detached) begin
+            @(negedge vif.clk);
+            #1;
+            if (vif.core_req_ready) last_ready = env.now;
+          end
+        join
+
+        // Check the detached cache, then wake it
+        tb_log::check(!env.home.core_holds_any(), $sformatf(
+                      "offset %0d: the home still records lines of the cache after DetachAck", offset));
+        foreach (accesses[i]) begin
+          if (accesses[i].accepted && accesses[i].accept_cycle == last_ready) begin
+            tb_log::info($sformatf("%s accepted in the last ready cycle", accesses[i].label));
+            closing_accepts++;
+          end
+        end
+        write_reg(REG_CMD, CMD_ATTACH);
+        wait_status(STATUS_ATTACHED, 1000, "attach");
+        env.wait_quiet();
+        foreach (accesses[i]) tb_log::check(accesses[i].done, $sformatf("offset %0d: %s not done", offset,
+                                                                     accesses[i].describe()));
+      end
+      tb_log::info($sformatf("%0d accesses accepted in the last ready cycle", closing_accepts));
+      tb_log::check(closing_accepts != 0, "no access was accepted in the last ready cycle");
       env.final_readback();
     endtask
 
