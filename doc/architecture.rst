@@ -588,6 +588,8 @@ The reset is asynchronous, so the gated flops are reset without a clock. After t
 
 The checker ``bb_clock_gating_checker`` is bound to ``bb_l1d``. For every gate it asserts that each input valid, credit pulse, write request and accepted handshake of the unit comes with the enable high, and that the override holds every gate open.
 
+``make test`` also runs ``dv/gating/run.sh``. It runs the top-level test ``clock_gating`` (a random mix, a flush, a power-down and wake, and a reset in mid-traffic) three times: with the gates as designed, with CTRL.CLOCK_OVERRIDE set after every attach, and on a copy of the RTL whose ``bb_clock_gate`` passes the clock straight through. The testbench writes every handshake, flit, credit and APB transfer at the ports with its cycle number (``+port_trace``), leaving out the CLOCK_OVERRIDE bit of CTRL writes, and the three traces must be identical. A gated flop that samples a different value than an ungated flop on the same edge shows up as a difference.
+
 Reset
 -----
 
