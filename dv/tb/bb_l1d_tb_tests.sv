@@ -1450,7 +1450,7 @@ package bb_l1d_tb_tests_pkg;
       write_reg(REG_CTRL, control);
       cfg.peer_percent = 10;
 
-      // Random mix
+      // Run a random mix
       tb_log::info("random mix");
       make_pools(16, 24, 2, 27'hC000);
       run_stream(2000);
@@ -1503,7 +1503,7 @@ package bb_l1d_tb_tests_pkg;
       write_reg(REG_CTRL, control);
       env.wait_quiet();
 
-      // Traffic after the reset
+      // Run a random mix after the reset
       tb_log::info("random mix after the reset");
       make_pools(16, 24, 2, 27'hC400);
       run_stream(1500);
