@@ -565,7 +565,9 @@ The block leaves reset in ``PWR_DETACHED`` with an attach pending, so it attache
 Flush walk
 ~~~~~~~~~~
 
-A FLUSH or POWER_DOWN command closes the port and then waits 3 cycles before it trusts ``lsu_pwr_idle_i`` and ``mshr_pwr_empty_i``, because a request accepted in the closing cycle shows up in those flags only later. Once the pipeline, replay queue, store buffer and MSHRs are empty, the walk issues one flush op per set, from set 0 to set 127.
+A FLUSH or POWER_DOWN command closes the port. Once the pipeline, replay queue, store buffer and MSHRs are empty (``lsu_pwr_idle_i`` and ``mshr_pwr_empty_i`` high), the walk issues one flush op per set, from set 0 to set 127.
+
+No wait is needed after the close. The core port's ready is registered, and a request can still be accepted in the cycle after the command. The pipeline's idle flag is registered from the same cycle as ready and is never high together with it, and it stays low until that request has reached the MSHR file. The top-level test ``flush_closing_cycle`` places misses in that cycle.
 
 A flush op reads the tags in S0. In S1 it picks the lowest valid way and evicts it like an evict op when a victim entry is free. The op reports ``lsu_pwr_flush_done_s1_o`` and, when a valid way remains in the set (including one not evicted for lack of space), ``lsu_pwr_flush_more_s1_o``. The walk then issues the same set again. Snoops keep their priority in S0 during the walk. ``pwr_lsu_flush_active_o`` is high during the walk and clears the LR reservation.
 
@@ -637,6 +639,8 @@ Every enable term is a flop output, a top-level input or a few gates from them, 
 The reset is asynchronous, so the gated flops are reset without a clock. After the reset is released, the MSHR file is clocked because ``mshr_lsu_free_o`` leaves reset low, and the fabric port is clocked because its link-up flop is low. The other units leave reset idle.
 
 The checker ``bb_clock_gating_checker`` is bound to ``bb_l1d``. For every gate it asserts that each input valid, credit pulse, write request and accepted handshake of the unit comes with the enable high, and that the override holds every gate open.
+
+``make test`` also runs ``dv/gating/run.sh``. It runs the top-level test ``clock_gating`` (a random mix, a flush, a power-down and wake, and a reset in mid-traffic) three times: with the gates as designed, with CTRL.CLOCK_OVERRIDE set after every attach, and on a copy of the RTL whose ``bb_clock_gate`` passes the clock straight through. The testbench writes every handshake, flit, credit and APB transfer at the ports with its cycle number (``+port_trace``), leaving out the CLOCK_OVERRIDE bit of CTRL writes, and the three traces must be identical. A gated flop that samples a different value than an ungated flop on the same edge shows up as a difference.
 
 Reset
 -----

@@ -115,6 +115,8 @@ package bb_l1d_tb_tests_pkg;
         "review_late_answer_bound": review_late_answer_bound();
         "review_drains_behind_burst": review_drains_behind_burst();
         "review_model_late_register_overwrite": review_model_late_register_overwrite();
+        "clock_gating": clock_gating();
+        "flush_closing_cycle": flush_closing_cycle();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1440,6 +1442,134 @@ package bb_l1d_tb_tests_pkg;
                      "<=", 14.0);
       tb_log::figure("maximum snoop latency on a hit without data", real'(env.monitor.max_hit_latency),
                      "cycles", "<=", 6.0);
+      env.final_readback();
+    endtask
+
+    // clock_gating: fixed traffic for comparing the port trace of the clock-gating builds, with
+    // CTRL.CLOCK_OVERRIDE set after every attach under +clock_override
+    task clock_gating();
+      bit [31:0] control;
+      control = $test$plusargs("clock_override") ? 32'h1 : 32'h0;
+      tb_log::info($sformatf("CTRL.CLOCK_OVERRIDE %0d", control[0]));
+      bring_up();
+      write_reg(REG_CTRL, control);
+      cfg.peer_percent = 10;
+
+      // Run a random mix
+      tb_log::info("random mix");
+      make_pools(16, 24, 2, 27'hC000);
+      run_stream(2000);
+      env.stop_peers();
+      env.wait_quiet();
+
+      // Flush with traffic in flight
+      tb_log::info("FLUSH with traffic in flight");
+      make_pools(16, 24, 2, 27'hC100);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(600);
+      write_reg(REG_CMD, CMD_FLUSH);
+      env.core.paused = 1'b1;
+      env.core.stream_remaining = 0;
+      wait_status(STATUS_ATTACHED, 10000, "end of flush");
+      env.core.paused = 1'b0;
+      env.stop_peers();
+      env.wait_quiet();
+
+      // Power down with traffic in flight, then wake
+      tb_log::info("POWER_DOWN with traffic in flight, then ATTACH");
+      make_pools(16, 24, 2, 27'hC200);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(700);
+      write_reg(REG_CMD, CMD_POWER_DOWN);
+      env.core.paused = 1'b1;
+      env.core.stream_remaining = 0;
+      wait_status(STATUS_DETACHED, 10000, "power-down");
+      env.stop_peers();
+      env.wait_fabric_quiet();
+      env.wait_cycles(40);
+      write_reg(REG_CMD, CMD_ATTACH);
+      wait_status(STATUS_ATTACHED, 1000, "attach after power-down");
+      env.core.paused = 1'b0;
+      env.wait_quiet();
+
+      // Reset in mid-traffic
+      tb_log::info("reset in mid-traffic");
+      make_pools(16, 24, 2, 27'hC300);
+      env.core.stream_remaining = 100000;
+      env.wait_cycles(800);
+      env.stop_peers();
+      env.assert_reset(3);
+      env.coherence.forget_all();
+      env.core.shared_lines.delete();
+      env.core.private_lines.delete();
+      env.core.atomic_lines.delete();
+      wait (vif.rst_n);
+      bring_up();
+      write_reg(REG_CTRL, control);
+      env.wait_quiet();
+
+      // Run a random mix after the reset
+      tb_log::info("random mix after the reset");
+      make_pools(16, 24, 2, 27'hC400);
+      run_stream(1500);
+      env.stop_peers();
+      env.wait_quiet();
+      env.final_readback();
+    endtask
+
+    // flush_closing_cycle: misses to the first sets presented at every offset around a
+    // POWER_DOWN, so that one is accepted in the last cycle the port is ready. The walk must
+    // leave no line behind when the block detaches.
+    task flush_closing_cycle();
+      int unsigned closing_accepts;
+      bring_up();
+      closing_accepts = 0;
+      for (int offset = 0; offset < 5; offset++) begin
+        core_access      accesses[$];
+        longint unsigned last_ready;
+        bit              detached;
+        tb_log::info($sformatf("POWER_DOWN with misses presented %0d cycles after the write starts", offset));
+
+        // Start the command and the misses together, and note the last cycle with the port
+        // ready, read after the core has stepped
+        detached = 1'b0;
+        last_ready = 0;
+        fork
+          begin
+            write_reg(REG_CMD, CMD_POWER_DOWN);
+            wait_status(STATUS_DETACHED, 10000, "power-down");
+            detached = 1'b1;
+          end
+          begin
+            env.wait_cycles(offset);
+            accesses.push_back(load(addr_at(line_at(27'hD000 + offset, 0), 1), 8'hFF, "load miss"));
+            accesses.push_back(store(addr_at(line_at(27'hD100 + offset, 0), 2), 8'hFF, "store miss"));
+            accesses.push_back(load(addr_at(line_at(27'hD200 + offset, 1), 3), 8'hFF, "load miss"));
+          end
+          while (!detached) begin
+            @(negedge vif.clk);
+            #1;
+            if (vif.core_req_ready) last_ready = env.now;
+          end
+        join
+
+        // Check the detached cache, then wake it
+        tb_log::check(!env.home.core_holds_any(), $sformatf(
+                      "offset %0d: the home still records lines of the cache after DetachAck", offset));
+        foreach (accesses[i]) begin
+          if (accesses[i].accepted && accesses[i].accept_cycle == last_ready) begin
+            tb_log::info($sformatf("%s accepted in the last ready cycle", accesses[i].label));
+            closing_accepts++;
+          end
+        end
+        write_reg(REG_CMD, CMD_ATTACH);
+        wait_status(STATUS_ATTACHED, 1000, "attach");
+        env.wait_quiet();
+        foreach (accesses[i]) tb_log::check(accesses[i].done, $sformatf("offset %0d: %s not done", offset,
+                                                                     accesses[i].describe()));
+      end
+      tb_log::info($sformatf("%0d accesses accepted in the last ready cycle", closing_accepts));
+      tb_log::check(closing_accepts != 0, "no access was accepted in the last ready cycle");
       env.final_readback();
     endtask
 
