@@ -30,8 +30,8 @@ First review
      - A load that missed with no MSHR free went into a one-entry replay register, while a younger store to the same dword, accepted in the same cycle, went into the store buffer. The load then returned the younger store's data. Two diversions in a row also overflowed the register.
      - ordering violation, deadlock
      - The replay register became a two-entry in-order queue. The core op in S0 follows a diverted op into the queue, ready is low when the queue will hold an op, and the replays of an MSHR stay in that MSHR.
-     - ``review_cases`` (all MSHRs busy, then a load and a store to one dword), ``store_buffer`` (partial overlap)
-     - passes, but two partial-overlap loads with a snoop between them are not tested yet
+     - ``review_cases`` (all MSHRs busy, then a load and a store to one dword), ``store_buffer`` (partial overlap), ``review_partial_overlap_snoop`` (two partial-overlap loads back to back, with a peer's snoop to the line between them)
+     - passes, except that ``review_partial_overlap_snoop`` fails on the default and ``AMO_EN`` = 0 builds. Every load returns the right value there, but a data snoop that arrives with the second load is answered after 15 cycles, above the 14-cycle bound. It passes with ``SNOOP_FILTER_EN`` = 0.
    * - 3
      - The install overlaid every merged store, including a store younger than a merged load that was still waiting, and that load returned the younger value.
      - ordering violation

@@ -544,3 +544,158 @@
       env.wait_quiet();
       env.final_readback();
     endtask
+
+    // Value of a dword in the reference model, once the traffic on it has drained
+    function bit [63:0] model_dword(paddr_t addr);
+      bit [63:0] value;
+      for (int i = 0; i < 8; i++) begin
+        bit [39:0] byte_addr;
+        byte_addr = {addr[39:3], 3'(i)};
+        if (env.coherence.bytes.exists(byte_addr))
+          value[i*8+:8] = value_names::value(byte_addr, env.coherence.bytes[byte_addr].newest());
+        else value[i*8+:8] = env.coherence.initial_value(byte_addr);
+      end
+      return value;
+    endfunction
+
+    function bit [7:0] partial_strobes();
+      bit [7:0] choices[6];
+      choices = '{8'h0F, 8'hF0, 8'h3C, 8'h01, 8'h80, 8'h66};
+      return choices[rng.below(6)];
+    endfunction
+
+    // review_partial_overlap_snoop: two partial-overlap loads back to back, with a peer's snoop to
+    // the line arriving between them
+    task review_partial_overlap_snoop();
+      int unsigned rounds;
+      int unsigned waited;
+      int unsigned between;
+      int unsigned both_waiting;
+      int unsigned exact;
+      bring_up();
+      rounds = 144;
+      waited = 0;
+      between = 0;
+      both_waiting = 0;
+      exact = 0;
+      for (int round = 0; round < int'(rounds); round++) begin
+        moesi_e          state;
+        int unsigned     kind;
+        bit              other_dword;
+        int unsigned     offset;
+        line_addr_t      line;
+        int unsigned     dword;
+        int unsigned     dword_b;
+        int              agent;
+        bit [63:0]       start_value[2];
+        bit [7:0]        strb_b;
+        core_access      first;
+        core_access      second;
+        core_access      load_a;
+        core_access      load_b;
+        longint unsigned snoop_cycle;
+        int unsigned     polls;
+        string           snoop_name;
+        string           what;
+        state = round % 4 == 0 ? ST_M : round % 4 == 1 ? ST_E : round % 4 == 2 ? ST_S : ST_O;
+        kind = (round / 4) % 3;
+        other_dword = (round / 12) % 2 == 1;
+        offset = round / 24;
+        line = line_at(27'h19000 + round, (round * 5 + 3) % 128);
+        dword = rng.below(8);
+        dword_b = other_dword ? (dword + 1) % 8 : dword;
+        agent = 2 + round % 2;
+        case (kind)
+          0: snoop_name = "SnpShared";
+          1: snoop_name = "SnpInvalid";
+          default: snoop_name = "SnpInvalid with a peer store";
+        endcase
+        what = $sformatf("round %0d (%s, %s, snoop %0d cycles after load A", round, state.name(), snoop_name,
+                         offset);
+        if (other_dword) what = {what, ", second load on the next dword)"};
+        else what = {what, ", both loads on one dword)"};
+        tb_log::info(what);
+
+        // Bring the line into the cache in the chosen state
+        case (state)
+          ST_M: void'(store(addr_at(line, (dword + 4) % 8), 8'hFF, "make M"));
+          ST_E: void'(load(addr_at(line, (dword + 4) % 8), 8'hFF, "make E"));
+          ST_S: begin
+            peer_take(1, line, REQ_READ_SHARED);
+            void'(load(addr_at(line, (dword + 4) % 8), 8'hFF, "make S"));
+          end
+          default: begin
+            void'(store(addr_at(line, (dword + 4) % 8), 8'hFF, "make M"));
+            env.wait_quiet();
+            peer_take(1, line, REQ_READ_SHARED);
+          end
+        endcase
+        env.wait_quiet();
+        start_value[0] = model_dword(addr_at(line, dword));
+        start_value[1] = model_dword(addr_at(line, dword_b));
+
+        // Store part of each dword, then the two loads, a younger store and a read back
+        first = store(addr_at(line, dword), partial_strobes(), "partial store");
+        second = null;
+        if (other_dword) second = store(addr_at(line, dword_b), partial_strobes(), "partial store");
+        load_a = load(addr_at(line, dword), 8'hFF, "partial load A");
+        strb_b = other_dword ? 8'hFF : ~first.strb | (first.strb & -first.strb);
+        load_b = load(addr_at(line, dword_b), strb_b, "partial load B");
+        void'(store(addr_at(line, dword), 8'hFF, "younger store"));
+        void'(store(addr_at(line, dword_b), 8'hFF, "younger store"));
+        void'(load(addr_at(line, dword), 8'hFF, "load after"));
+        void'(load(addr_at(line, dword_b), 8'hFF, "load after"));
+
+        // Let a peer ask for the line a few cycles after load A is accepted
+        polls = 0;
+        while (!load_a.accepted && polls < 200) begin
+          @(negedge vif.clk);
+          polls++;
+        end
+        tb_log::check(load_a.accepted, $sformatf("%s: load A was never accepted", what));
+        env.wait_cycles(offset);
+        env.peers[agent].request(line, kind == 0 ? REQ_READ_SHARED : REQ_READ_UNIQUE, kind == 2, env.now);
+
+        // Note the cycle in which the snoop reaches the cache
+        snoop_cycle = 0;
+        polls = 0;
+        while (snoop_cycle == 0 && polls < 200) begin
+          @(posedge vif.clk);
+          if (vif.snp_valid && vif.snp.line == line) snoop_cycle = env.now;
+          polls++;
+        end
+        tb_log::check(snoop_cycle != 0, $sformatf("%s: no snoop reached the cache", what));
+        env.wait_quiet();
+
+        // Compare with the reference model where no peer wrote the line
+        tb_log::check(load_a.done && load_b.done, $sformatf("%s: a load never answered", what));
+        if (kind != 2) begin
+          bit [63:0] expected_a;
+          bit [63:0] expected_b;
+          bit [63:0] mask_b;
+          expected_a = merge_lanes(start_value[0], first.data, first.strb);
+          expected_b = other_dword ? merge_lanes(start_value[1], second.data, second.strb) : expected_a;
+          mask_b = strobe_mask(strb_b);
+          tb_log::check(load_a.rsp_data == expected_a, $sformatf("%s: load A gave %h, expected %h", what,
+                        load_a.rsp_data, expected_a));
+          tb_log::check((load_b.rsp_data & mask_b) == (expected_b & mask_b), $sformatf(
+                        "%s: load B gave %h, expected %h (strobes %02h)", what, load_b.rsp_data & mask_b,
+                        expected_b & mask_b, strb_b));
+          exact++;
+        end
+
+        // Count the rounds that hit the window
+        if (load_a.rsp_cycle > load_a.accept_cycle + 3) waited++;
+        if (snoop_cycle > load_a.accept_cycle && snoop_cycle < load_b.rsp_cycle) between++;
+        if (snoop_cycle > load_b.accept_cycle && snoop_cycle < load_a.rsp_cycle) both_waiting++;
+        tb_log::info($sformatf("load A accepted %0d, answered %0d; load B accepted %0d, answered %0d; snoop %0d",
+                     load_a.accept_cycle, load_a.rsp_cycle, load_b.accept_cycle, load_b.rsp_cycle,
+                     snoop_cycle));
+      end
+      tb_log::info($sformatf("%0d rounds: load A waited in %0d, the snoop came between the loads in %0d and while both waited in %0d, %0d checked exactly",
+                   rounds, waited, between, both_waiting, exact));
+      tb_log::check(waited * 2 >= rounds, "load A waited in fewer than half of the rounds");
+      tb_log::check(between * 4 >= rounds, "the snoop came between the two loads in fewer than a quarter of the rounds");
+      tb_log::check(both_waiting != 0, "the snoop never came while both loads waited");
+      env.final_readback();
+    endtask

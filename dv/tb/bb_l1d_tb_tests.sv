@@ -110,6 +110,7 @@ package bb_l1d_tb_tests_pkg;
         "race_shared_fill_stores_lost": race_shared_fill_stores_lost();
         "race_snoop_atomic": race_snoop_atomic();
         "review_writeback_crossing": review_writeback_crossing();
+        "review_partial_overlap_snoop": review_partial_overlap_snoop();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1165,6 +1166,8 @@ package bb_l1d_tb_tests_pkg;
 
     task run_stream(int unsigned count);
       int unsigned rounds;
+      // Let +stream_length set the length of every stream, for the soak runs
+      void'($value$plusargs("stream_length=%d", count));
       env.core.stream_remaining = count;
       rounds = 0;
       while (env.core.stream_remaining != 0) begin
