@@ -97,3 +97,6 @@ include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)
+
+soak:
+	@bash dv/soak/run.sh $(BUILD)
