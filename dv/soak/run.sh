@@ -23,7 +23,6 @@ results="$build_dir/results"
 mkdir -p "$build_dir/logs"
 : >"$results"
 declare -A built
-declare -a pids=()
 
 # Build each configuration once
 for build in "${builds[@]}"; do
@@ -103,7 +102,7 @@ summarize() {
 total=$((${#seeds[@]} * ${#builds[@]} * ${#tests[@]}))
 stop() {
   echo "soak: stopped"
-  for pid in "${pids[@]}"; do kill "$pid" 2>/dev/null; done
+  for pid in $(jobs -rp); do kill "$pid" 2>/dev/null; done
   wait
   summarize "$total"
   exit 1
@@ -117,7 +116,6 @@ for seed in "${seeds[@]}"; do
     for test in "${tests[@]}"; do
       while (($(jobs -rp | wc -l) >= parallel)); do wait -n; done
       run_one "$test" "$build" "$seed" &
-      pids+=($!)
     done
   done
 done
