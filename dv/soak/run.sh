@@ -91,8 +91,8 @@ summarize() {
   passed=$(grep -c "^PASS" "$results")
   failed=$(grep -c "^FAIL" "$results")
   echo "soak: $((passed + failed)) of $total runs done"
-  awk '{ t[$2 " " $3] += $5; n[$2 " " $3]++ }
-       END { for (k in t) printf "soak: %-22s %4d runs, %6.0f s per run\n", k, n[k], t[k] / n[k] }' \
+  awk '$1 == "PASS" { t[$2 " " $3] += $5; n[$2 " " $3]++ }
+       END { for (k in t) printf "soak: %-22s %4d passed, %6.1f s per run\n", k, n[k], t[k] / n[k] }' \
     "$results" | sort
   grep "^FAIL" "$results" | awk '{ printf "soak: failed %s %s seed %s\n", $2, $3, $4 }'
   echo "$passed passed, $failed failed"
