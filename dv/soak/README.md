@@ -29,7 +29,13 @@ The lrsc, flush and power_down tests do not take the stream length, so their soa
 
 ## Known failures
 
-The first soak run gave 631 passed and 119 failed runs. Each failing run is listed in `dv/tests/list` with the flag `known`. The failures fall into the groups below.
+The first soak run gave 631 passed and 119 failed runs. Each failing run is listed in `dv/tests/list` with the flag `known`. Note that `make test` runs those entries at the CI stream lengths, where only the reset failures come back. You can repeat any other one with its build, test and seed, for example:
+
+```
+build/soak/top_noamo/sim +test=random +seed=1004 +verilator+seed+1004 +verilator+rand+reset+2 +stream_length=20000
+```
+
+Add `+trace +trace_from=N +trace_to=M` to print the port traffic around a failing cycle. The failures fall into the groups below.
 
 | Failure | Builds | Seeds | Reading |
 |---|---|---|---|
