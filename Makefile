@@ -98,3 +98,6 @@ include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)
+
+soak:
+	@bash dv/soak/run.sh $(BUILD)

@@ -82,6 +82,14 @@ package bb_l1d_tb_tests_pkg;
         "fence": fence();
         "peers": peers();
         "random": random_traffic();
+        "peers_long": begin
+          long_stream = 1'b1;
+          peers();
+        end
+        "random_long": begin
+          long_stream = 1'b1;
+          random_traffic();
+        end
         "bank_enables": bank_enables();
         "stream_bandwidth": stream_bandwidth();
         "snoop_measure": snoop_measure();
@@ -117,6 +125,7 @@ package bb_l1d_tb_tests_pkg;
         "review_model_late_register_overwrite": review_model_late_register_overwrite();
         "clock_gating": clock_gating();
         "flush_closing_cycle": flush_closing_cycle();
+        "review_partial_overlap_snoop": review_partial_overlap_snoop();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1170,8 +1179,15 @@ package bb_l1d_tb_tests_pkg;
       env.set_peers(cfg.peer_percent, pool);
     endfunction
 
+    // Run the soak length, so that a soak failure can be repeated from the test list
+    bit long_stream = 1'b0;
+    localparam int unsigned LONG_STREAM_LENGTH = 20000;
+
     task run_stream(int unsigned count);
       int unsigned rounds;
+      if (long_stream) count = LONG_STREAM_LENGTH;
+      // Let +stream_length set the length of every stream, for the soak runs
+      void'($value$plusargs("stream_length=%d", count));
       env.core.stream_remaining = count;
       rounds = 0;
       while (env.core.stream_remaining != 0) begin
