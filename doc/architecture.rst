@@ -361,12 +361,16 @@ Fill buffer and early answers
 
 DAT flits reach the MSHR file combinationally from the top input. Each Fill flit is written into fill buffer row ``{MSHR, beat}`` in its arrival cycle, so the beats of a Fill can come in any order. A merged load whose dword arrives, and which no older merged store covers, is answered from the flit in the same cycle. When the pipeline loads the response register in that cycle, the load is answered later from port B instead.
 
-A late answer reads port B into the late answer register, a flop stage in the MSHR file, in the cycle after the read. The MSHR file answers the pipeline from the DAT flit or from this register, never from port B directly. ``lsu_mshr_rsp_ready_i`` only clears the register and the entries' answered flags. The next late answer reads port B only while the register is empty by its own flop, so no port B read depends on the response decision of the pipeline in the same cycle. A late answer read has priority over an install read on port B.
+A late answer reads port B into the late answer register, a flop stage in the MSHR file, in the cycle after the read. The MSHR file answers the pipeline from the DAT flit or from this register, never from port B directly. ``lsu_mshr_rsp_ready_i`` only clears the register and the entries' answered flags. The next late answer reads port B only while the register is empty and no late answer read is in flight, both by their own flops, so no port B read depends on the response decision of the pipeline in the same cycle. A late answer therefore reads port B at most once every three cycles. The answer of an error fill needs no read and loads the register with ``err`` set and zero data. A late answer read has priority over an install read on port B.
+
+The flop output ``mshr_lsu_rsp_pending_o`` is high while the late answer register holds an answer. The pipeline lowers core ready in the next cycle while it is high, so the register is emptied within three cycles. An MSHR keeps its late answer as pending until the pipeline takes it from the register, so it cannot start its install or retire before that.
 
 Install and replay
 ~~~~~~~~~~~~~~~~~~
 
 Once all 8 dwords are in the fill buffer and the victim is out, the install sequencer reads the line from port B, one dword per cycle. It overlays the merged stores and pushes each beat into the install write queue of the arrays in the cycle after its read. When the grant is E or M, the overlay holds the merged stores that are older than the oldest merged load not yet answered. A younger store is left to replay, because the waiting load must not see it.
+
+The sequencer starts the install of an MSHR in the cycle before its first read, or in the cycle of the last read of the line before it. An MSHR starts only when it has no late answer waiting or in the late answer register and takes no merge in that cycle, so the overlay is fixed before the first read and every beat of the line carries the same stores.
 
 The sequencer counts the free entries of the install write queue. The count starts at ``INSTALL_SLOTS`` after reset, falls by one for every install read of port B and rises by one for every ``arr_mshr_inst_done_valid_i`` pulse. An install read is issued only in a cycle where the count flop is not zero and no late answer reads port B, so every read is decided from flops. An entry is reused three cycles after its bank write (done pulse, read, push), so four entries keep one beat per cycle while the bank is free. The install of a line is complete at the done pulse with the last flag of its MSHR.
 
@@ -571,7 +575,7 @@ Gate                     Unit                             Enable terms besides t
 ``u_mshr_clock_gate``    ``bb_mshr_file``                 ``mshr_pwr_busy_o``, op, response, REQ and ACK valids,
                                                           ``mshr_lsu_free_o`` low, ``mshr_lsu_core_busy_o``, either empty flag low,
                                                           event or error pulse, ``lsu_mshr_busy_s1_o``, ``lsu_mshr_sc_done_s2_o``,
-                                                          copy done, DAT flit
+                                                          copy done, install done, DAT flit
 ``u_vb_clock_gate``      ``bb_victim_buffer``             ``vb_pwr_empty_o`` low, REQ valid, copy done, event or error pulse,
                                                           allocation, copy beat, snoop lock, DAT flit
 ``u_snp_clock_gate``     ``bb_snoop_ctrl``                ``snp_pwr_idle_o`` low, event or error pulse, SNP flit,

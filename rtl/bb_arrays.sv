@@ -53,10 +53,11 @@ module bb_arrays
   output logic       arr_lsu_snp_burst_busy_o,
   input  logic       lsu_arr_snoop_hold_i,
 
-  // Install writes
-  input  logic     mshr_arr_wr_valid_i,
-  input  bank_wr_t mshr_arr_wr_i,
-  output logic     arr_mshr_wr_ready_o,
+  // Install write queue
+  input  logic          mshr_arr_inst_valid_i,
+  input  install_beat_t mshr_arr_inst_i,
+  output logic          arr_mshr_inst_done_valid_o,
+  output install_done_t arr_mshr_inst_done_o,
 
   // Victim copy
   input  logic        vb_arr_copy_valid_i,
@@ -324,6 +325,78 @@ module bb_arrays
 
   assign arr_lsu_snp_burst_busy_o = snp_active_q;
 
+  // Install write queue
+
+  localparam int unsigned INSTALL_COUNT_W = INSTALL_SLOT_W + 1;
+
+  typedef logic [INSTALL_SLOT_W-1:0] install_slot_t;
+  typedef logic [INSTALL_COUNT_W-1:0] install_count_t;
+
+  install_beat_t [INSTALL_SLOTS-1:0] install_slot_q;
+  install_slot_t                     install_head_q;
+  install_slot_t                     install_tail_q;
+  install_count_t                    install_count_q;
+  install_beat_t                     install_head;
+  logic                              install_open;
+  logic                              install_pop;
+  logic                              install_done_valid_q;
+  install_done_t                     install_done_q;
+
+  assign install_head = install_slot_q[install_head_q];
+
+  // Hold the head while a snoop op may still read the old line of a way
+  // The pipeline hold already covers S1 of a snoop op, so the burst start input stays out of
+  // this term and only the reader's own active flop is added.
+  assign install_open = !lsu_arr_snoop_hold_i && !snp_active_q && (install_count_q != '0);
+
+  // Write the pushed beat at the tail
+  always_ff @(posedge clk_i) begin
+    if (mshr_arr_inst_valid_i) begin
+      install_slot_q[install_tail_q] <= mshr_arr_inst_i;
+    end
+  end
+
+  // Move the pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_head_q  <= '0;
+      install_tail_q  <= '0;
+      install_count_q <= '0;
+    end else begin
+      if (mshr_arr_inst_valid_i) begin
+        install_tail_q <= install_tail_q + install_slot_t'(1);
+      end
+      if (install_pop) begin
+        install_head_q <= install_head_q + install_slot_t'(1);
+      end
+      if (mshr_arr_inst_valid_i != install_pop) begin
+        install_count_q <= mshr_arr_inst_valid_i ? install_count_q + install_count_t'(1) :
+                                                   install_count_q - install_count_t'(1);
+      end
+    end
+  end
+
+  // Report each bank write in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_done_valid_q <= 1'b0;
+    end else begin
+      install_done_valid_q <= install_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_done_q <= '0;
+    end else if (install_pop) begin
+      install_done_q.id   <= install_head.id;
+      install_done_q.last <= install_head.last;
+    end
+  end
+
+  assign arr_mshr_inst_done_valid_o = install_done_valid_q;
+  assign arr_mshr_inst_done_o       = install_done_q;
+
   // Victim copy reader
 
   logic      copy_active_q;
@@ -338,12 +411,12 @@ module bb_arrays
   way_t      copy_beat_way_q;
   dword_t    copy_beat_dword_q;
 
-  assign copy_rd_row = {copy_set_q, copy_dword_q};
-  assign copy_rd_last = copy_rd_grant && (copy_dword_q == LAST_DWORD);
+  assign copy_rd_row  = {copy_set_q, copy_dword_q};
+  assign copy_rd_last = copy_dword_q == LAST_DWORD;
 
-  // Take the next copy in the cycle the last dword of the current one is read
-  assign arr_vb_copy_ready_o = !copy_active_q || copy_rd_last;
-  assign copy_accept = vb_arr_copy_valid_i && arr_vb_copy_ready_o;
+  // Take a copy only while idle
+  assign arr_vb_copy_ready_o = !copy_active_q;
+  assign copy_accept = vb_arr_copy_valid_i && !copy_active_q;
 
   // Advance on every granted read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,43 +466,40 @@ module bb_arrays
   // Bank arbitration
 
   way_mask_t bank_snp_rd_req;
-  way_mask_t bank_pipe_rd_req;
-  way_mask_t bank_pipe_wr_req;
-  way_mask_t bank_mshr_wr_req;
-  way_mask_t bank_copy_rd_req;
   way_mask_t bank_pipe_rd_sel;
+  way_mask_t bank_pipe_wr_req;
+  way_mask_t bank_fore_req;
+  way_mask_t bank_inst_req;
+  way_mask_t bank_copy_req;
   way_mask_t bank_pipe_wr_sel;
-  way_mask_t bank_mshr_wr_sel;
-  way_mask_t bank_copy_rd_sel;
-  logic      install_open;
-
-  // Hold installs while a snoop op may still read the old line
-  assign install_open = !lsu_arr_snoop_hold_i && !snp_active_q && !lsu_arr_snp_burst_valid_s1_i;
+  way_mask_t bank_inst_sel;
+  way_mask_t bank_copy_sel;
 
   // Decode the users of each bank
+  // The pipeline never reads the bank of a snoop burst, so its read takes the bank without a
+  // qualifier and keeps the fewest gates between the core request and the macro.
   for (genvar way = 0; way < WAYS; way++) begin : g_bank_req
     assign bank_snp_rd_req[way] = snp_rd_valid && (snp_rd_way == way_t'(way));
-    assign bank_pipe_rd_req[way] = lsu_arr_bank_rd_valid_i &&
+    assign bank_pipe_rd_sel[way] = lsu_arr_bank_rd_valid_i &&
         (lsu_arr_bank_rd_i.way == way_t'(way));
     assign bank_pipe_wr_req[way] = lsu_arr_bank_wr_valid_i &&
         (lsu_arr_bank_wr_i.way == way_t'(way));
-    assign bank_mshr_wr_req[way] = mshr_arr_wr_valid_i && (mshr_arr_wr_i.way == way_t'(way));
-    assign bank_copy_rd_req[way] = copy_active_q && (copy_way_q == way_t'(way));
+    assign bank_inst_req[way] = install_open && (install_head.way == way_t'(way));
+    assign bank_copy_req[way] = copy_active_q && (copy_way_q == way_t'(way));
   end
 
   // Grant by fixed priority
-  assign bank_pipe_rd_sel = bank_pipe_rd_req & ~bank_snp_rd_req;
-  assign bank_pipe_wr_sel = bank_pipe_wr_req & ~bank_snp_rd_req & ~bank_pipe_rd_req;
-  assign bank_mshr_wr_sel = bank_mshr_wr_req & {WAYS{install_open}} & ~bank_snp_rd_req &
-      ~bank_pipe_rd_req & ~bank_pipe_wr_req;
-  assign bank_copy_rd_sel = bank_copy_rd_req & ~bank_snp_rd_req & ~bank_pipe_rd_req &
-      ~bank_pipe_wr_req & ~bank_mshr_wr_sel;
+  assign bank_fore_req = bank_snp_rd_req | bank_pipe_rd_sel | bank_pipe_wr_req;
+  assign bank_pipe_wr_sel = bank_pipe_wr_req & ~bank_snp_rd_req & ~bank_pipe_rd_sel;
+  assign bank_inst_sel = bank_inst_req & ~bank_fore_req;
+  assign bank_copy_sel = bank_copy_req & ~bank_inst_req & ~bank_fore_req;
 
   assign arr_lsu_bank_wr_ready_o = !bank_snp_rd_req[lsu_arr_bank_wr_i.way] &&
-      !bank_pipe_rd_req[lsu_arr_bank_wr_i.way];
-  assign arr_mshr_wr_ready_o = install_open && !bank_snp_rd_req[mshr_arr_wr_i.way] &&
-      !bank_pipe_rd_req[mshr_arr_wr_i.way] && !bank_pipe_wr_req[mshr_arr_wr_i.way];
-  assign copy_rd_grant = |bank_copy_rd_sel;
+      !bank_pipe_rd_sel[lsu_arr_bank_wr_i.way];
+
+  // Advance the background users
+  assign install_pop   = |bank_inst_sel;
+  assign copy_rd_grant = |bank_copy_sel;
 
   // Data banks
 
@@ -440,36 +510,37 @@ module bb_arrays
     logic      bank_req;
     logic      bank_we;
     bank_row_t bank_row;
+    bank_row_t bank_back_row;
     data_t     bank_wdata;
     data_t     bank_wmask;
 
-    assign bank_req = bank_snp_rd_req[way] || bank_pipe_rd_sel[way] || bank_pipe_wr_sel[way] ||
-        bank_mshr_wr_sel[way] || bank_copy_rd_sel[way];
-    assign bank_we = bank_pipe_wr_sel[way] || bank_mshr_wr_sel[way];
+    assign bank_req = bank_fore_req[way] || bank_inst_req[way] || bank_copy_req[way];
+    assign bank_we = bank_pipe_wr_sel[way] || bank_inst_sel[way];
 
-    // Select the row of the granted user
+    // Select the row of the background user from flops
+    assign bank_back_row = bank_inst_req[way] ? install_head.row : copy_rd_row;
+
+    // Select the row of the granted user, the pipeline read last
     always_comb begin
-      if (bank_snp_rd_req[way]) begin
-        bank_row = snp_rd_row;
-      end else if (bank_pipe_rd_sel[way]) begin
+      if (bank_pipe_rd_sel[way]) begin
         bank_row = lsu_arr_bank_rd_i.row;
-      end else if (bank_pipe_wr_sel[way]) begin
+      end else if (bank_snp_rd_req[way]) begin
+        bank_row = snp_rd_row;
+      end else if (bank_pipe_wr_req[way]) begin
         bank_row = lsu_arr_bank_wr_i.row;
-      end else if (bank_mshr_wr_sel[way]) begin
-        bank_row = mshr_arr_wr_i.row;
       end else begin
-        bank_row = copy_rd_row;
+        bank_row = bank_back_row;
       end
     end
 
-    // Select the write data
+    // Select the write data, an install with every byte
     always_comb begin
-      if (bank_pipe_wr_sel[way]) begin
+      if (bank_pipe_wr_req[way]) begin
         bank_wdata = lsu_arr_bank_wr_i.data;
         bank_wmask = strb_to_mask(lsu_arr_bank_wr_i.strb);
       end else begin
-        bank_wdata = mshr_arr_wr_i.data;
-        bank_wmask = strb_to_mask(mshr_arr_wr_i.strb);
+        bank_wdata = install_head.data;
+        bank_wmask = '1;
       end
     end
 

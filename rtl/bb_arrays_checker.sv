@@ -23,17 +23,23 @@ module bb_arrays_checker
   input logic      lsu_arr_bank_wr_valid_i,
   input way_t      lsu_arr_bank_wr_way_i,
   input logic      arr_lsu_bank_wr_ready_o,
-  input logic      mshr_arr_wr_valid_i,
-  input way_t      mshr_arr_wr_way_i,
-  input logic      arr_mshr_wr_ready_o,
   input logic      lsu_arr_snoop_hold_i,
   input logic      snp_rd_valid,
   input way_t      snp_rd_way,
   input way_mask_t bank_snp_rd_req,
   input way_mask_t bank_pipe_rd_sel,
   input way_mask_t bank_pipe_wr_sel,
-  input way_mask_t bank_mshr_wr_sel,
-  input way_mask_t bank_copy_rd_sel,
+  input way_mask_t bank_inst_sel,
+  input way_mask_t bank_copy_sel,
+
+  // Install write queue
+  input logic                          mshr_arr_inst_valid_i,
+  input install_beat_t                 mshr_arr_inst_i,
+  input logic                          arr_mshr_inst_done_valid_o,
+  input install_done_t                 arr_mshr_inst_done_o,
+  input logic [INSTALL_SLOT_W:0]       install_count_q,
+  input install_beat_t                 install_head,
+  input logic                          install_pop,
 
   // Burst readers
   input logic   lsu_arr_snp_burst_valid_s1_i,
@@ -41,7 +47,8 @@ module bb_arrays_checker
   input logic   arr_snp_beat_valid_o,
   input dword_t arr_snp_beat_o_beat,
   input logic   arr_vb_beat_valid_o,
-  input dword_t arr_vb_beat_o_beat
+  input dword_t arr_vb_beat_o_beat,
+  input logic   arr_vb_copy_ready_o
 );
 
   localparam dword_t LAST_DWORD = dword_t'(DWORDS - 1);
@@ -58,7 +65,18 @@ module bb_arrays_checker
     return {1'b0, bits[PLRU_LOW_PAIR]};
   endfunction
 
+  // The shadow queue is deeper than the design's, so an overflow shows as a mismatch
+  localparam int unsigned SHADOW_SLOTS = 2 * INSTALL_SLOTS;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_SLOTS);
+
+  typedef logic [SHADOW_W-1:0] shadow_slot_t;
+
   logic   in_reset;
+  install_beat_t [SHADOW_SLOTS-1:0] shadow_q;
+  shadow_slot_t                     shadow_head_q;
+  shadow_slot_t                     shadow_tail_q;
+  logic                             popped_valid_q;
+  install_done_t                    popped_beat_q;
   dword_t snp_beat_expect_q;
   dword_t copy_beat_expect_q;
   logic   plru_touched_q;
@@ -79,6 +97,34 @@ module bb_arrays_checker
       copy_beat_expect_q <= '0;
     end else if (arr_vb_beat_valid_o) begin
       copy_beat_expect_q <= arr_vb_beat_o_beat + dword_t'(1);
+    end
+  end
+
+  // Follow the install queue in push order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_head_q <= '0;
+      shadow_tail_q <= '0;
+    end else begin
+      if (mshr_arr_inst_valid_i) begin
+        shadow_q[shadow_tail_q] <= mshr_arr_inst_i;
+        shadow_tail_q <= shadow_tail_q + shadow_slot_t'(1);
+      end
+      if (install_pop) begin
+        shadow_head_q <= shadow_head_q + shadow_slot_t'(1);
+      end
+    end
+  end
+
+  // Remember the beat written last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_valid_q      <= 1'b0;
+      popped_beat_q <= '0;
+    end else begin
+      popped_valid_q         <= install_pop;
+      popped_beat_q.id   <= install_head.id;
+      popped_beat_q.last <= install_head.last;
     end
   end
 
@@ -129,16 +175,28 @@ module bb_arrays_checker
   assert property (lsu_arr_bank_wr_valid_i && arr_lsu_bank_wr_ready_o |->
                    bank_pipe_wr_sel[lsu_arr_bank_wr_way_i]);
 
-  // Install writes
-  a_install_done :
-  assert property (mshr_arr_wr_valid_i && arr_mshr_wr_ready_o |->
-                   bank_mshr_wr_sel[mshr_arr_wr_way_i]);
+  // Install write queue
+  a_install_push_room :
+  assert property (mshr_arr_inst_valid_i |-> install_count_q < (INSTALL_SLOT_W + 1)'(INSTALL_SLOTS));
+
+  a_install_pop_head :
+  assert property (install_pop |-> install_count_q != '0 && $onehot(bank_inst_sel) &&
+                   bank_inst_sel[install_head.way]);
+
+  a_install_order :
+  assert property (install_pop |-> install_head == shadow_q[shadow_head_q]);
+
+  a_install_done_once :
+  assert property (arr_mshr_inst_done_valid_o == popped_valid_q);
+
+  a_install_done_beat :
+  assert property (arr_mshr_inst_done_valid_o |-> arr_mshr_inst_done_o == popped_beat_q);
 
   a_install_no_snoop_hold :
-  assert property (|bank_mshr_wr_sel |-> !lsu_arr_snoop_hold_i);
+  assert property (|bank_inst_sel |-> !lsu_arr_snoop_hold_i);
 
   a_install_no_snoop_burst :
-  assert property (|bank_mshr_wr_sel |-> !snp_rd_valid);
+  assert property (|bank_inst_sel |-> !snp_rd_valid);
 
   // One user per bank and cycle
   for (genvar way = 0; way < WAYS; way++) begin : g_bank
@@ -148,8 +206,8 @@ module bb_arrays_checker
         bank_snp_rd_req[way],
         bank_pipe_rd_sel[way],
         bank_pipe_wr_sel[way],
-        bank_mshr_wr_sel[way],
-        bank_copy_rd_sel[way]
+        bank_inst_sel[way],
+        bank_copy_sel[way]
       }
     ));
   end
@@ -168,6 +226,9 @@ module bb_arrays_checker
   // Victim copy
   a_copy_beat_order :
   assert property (arr_vb_beat_valid_o |-> arr_vb_beat_o_beat == copy_beat_expect_q);
+
+  a_copy_ready_idle :
+  assert property (arr_vb_copy_ready_o && arr_vb_beat_valid_o |-> arr_vb_beat_o_beat == LAST_DWORD);
 
 endmodule
 
@@ -188,21 +249,26 @@ bind bb_arrays bb_arrays_checker u_arrays_checker (
   .lsu_arr_bank_wr_valid_i     (lsu_arr_bank_wr_valid_i),
   .lsu_arr_bank_wr_way_i       (lsu_arr_bank_wr_i.way),
   .arr_lsu_bank_wr_ready_o     (arr_lsu_bank_wr_ready_o),
-  .mshr_arr_wr_valid_i         (mshr_arr_wr_valid_i),
-  .mshr_arr_wr_way_i           (mshr_arr_wr_i.way),
-  .arr_mshr_wr_ready_o         (arr_mshr_wr_ready_o),
   .lsu_arr_snoop_hold_i        (lsu_arr_snoop_hold_i),
   .snp_rd_valid                (snp_rd_valid),
   .snp_rd_way                  (snp_rd_way),
   .bank_snp_rd_req             (bank_snp_rd_req),
   .bank_pipe_rd_sel            (bank_pipe_rd_sel),
   .bank_pipe_wr_sel            (bank_pipe_wr_sel),
-  .bank_mshr_wr_sel            (bank_mshr_wr_sel),
-  .bank_copy_rd_sel            (bank_copy_rd_sel),
+  .bank_inst_sel               (bank_inst_sel),
+  .bank_copy_sel               (bank_copy_sel),
+  .mshr_arr_inst_valid_i       (mshr_arr_inst_valid_i),
+  .mshr_arr_inst_i             (mshr_arr_inst_i),
+  .arr_mshr_inst_done_valid_o  (arr_mshr_inst_done_valid_o),
+  .arr_mshr_inst_done_o        (arr_mshr_inst_done_o),
+  .install_count_q             (install_count_q),
+  .install_head                (install_head),
+  .install_pop                 (install_pop),
   .lsu_arr_snp_burst_valid_s1_i(lsu_arr_snp_burst_valid_s1_i),
   .arr_lsu_snp_burst_busy_o    (arr_lsu_snp_burst_busy_o),
   .arr_snp_beat_valid_o        (arr_snp_beat_valid_o),
   .arr_snp_beat_o_beat         (arr_snp_beat_o.beat),
   .arr_vb_beat_valid_o         (arr_vb_beat_valid_o),
-  .arr_vb_beat_o_beat          (arr_vb_beat_o.beat)
+  .arr_vb_beat_o_beat          (arr_vb_beat_o.beat),
+  .arr_vb_copy_ready_o         (arr_vb_copy_ready_o)
 );

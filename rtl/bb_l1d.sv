@@ -157,9 +157,10 @@ module bb_l1d
   logic                       lsu_pwr_flush_more_s1;
 
   // Arrays and the other units
-  logic                       mshr_arr_wr_valid;
-  bank_wr_t                   mshr_arr_wr;
-  logic                       arr_mshr_wr_ready;
+  logic                       mshr_arr_inst_valid;
+  install_beat_t              mshr_arr_inst;
+  logic                       arr_mshr_inst_done_valid;
+  install_done_t              arr_mshr_inst_done;
   logic                       vb_arr_copy_valid;
   burst_req_t                 vb_arr_copy;
   logic                       arr_vb_copy_ready;
@@ -261,6 +262,7 @@ module bb_l1d
                     || lsu_mshr_busy_s1
                     || lsu_mshr_sc_done_s2
                     || vb_mshr_copy_done_valid
+                    || arr_mshr_inst_done_valid
                     || fab_mshr_dat_valid;
 
   bb_clock_gate u_mshr_clock_gate (
@@ -475,9 +477,10 @@ module bb_l1d
       .lsu_arr_snp_burst_s1_i      (lsu_arr_snp_burst_s1),
       .arr_lsu_snp_burst_busy_o    (arr_lsu_snp_burst_busy),
       .lsu_arr_snoop_hold_i        (lsu_arr_snoop_hold),
-      .mshr_arr_wr_valid_i         (mshr_arr_wr_valid),
-      .mshr_arr_wr_i               (mshr_arr_wr),
-      .arr_mshr_wr_ready_o         (arr_mshr_wr_ready),
+      .mshr_arr_inst_valid_i       (mshr_arr_inst_valid),
+      .mshr_arr_inst_i             (mshr_arr_inst),
+      .arr_mshr_inst_done_valid_o  (arr_mshr_inst_done_valid),
+      .arr_mshr_inst_done_o        (arr_mshr_inst_done),
       .vb_arr_copy_valid_i         (vb_arr_copy_valid),
       .vb_arr_copy_i               (vb_arr_copy),
       .arr_vb_copy_ready_o         (arr_vb_copy_ready),
@@ -519,13 +522,18 @@ module bb_l1d
       .mshr_lsu_rsp_valid_o         (mshr_lsu_rsp_valid),
       .mshr_lsu_rsp_o               (mshr_lsu_rsp),
       .lsu_mshr_rsp_ready_i         (lsu_mshr_rsp_ready),
+      // The pipeline does not read the pending flag, so it is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .mshr_lsu_rsp_pending_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .mshr_lsu_core_busy_o         (mshr_lsu_core_busy),
       .mshr_lsu_empty_o             (mshr_lsu_empty),
       .lsu_mshr_sc_done_s2_i        (lsu_mshr_sc_done_s2),
       .lsu_mshr_atomic_accept_i     (lsu_mshr_atomic_accept),
-      .mshr_arr_wr_valid_o          (mshr_arr_wr_valid),
-      .mshr_arr_wr_o                (mshr_arr_wr),
-      .arr_mshr_wr_ready_i          (arr_mshr_wr_ready),
+      .mshr_arr_inst_valid_o        (mshr_arr_inst_valid),
+      .mshr_arr_inst_o              (mshr_arr_inst),
+      .arr_mshr_inst_done_valid_i   (arr_mshr_inst_done_valid),
+      .arr_mshr_inst_done_i         (arr_mshr_inst_done),
       .vb_mshr_copy_done_valid_i    (vb_mshr_copy_done_valid),
       .vb_mshr_copy_done_i          (vb_mshr_copy_done),
       .mshr_fab_req_valid_o         (mshr_fab_req_valid),

@@ -39,6 +39,7 @@ module bb_mshr_file
     output logic      mshr_lsu_rsp_valid_o,
     output core_rsp_t mshr_lsu_rsp_o,
     input  logic      lsu_mshr_rsp_ready_i,
+    output logic      mshr_lsu_rsp_pending_o,
 
     // Status and atomics
     output logic mshr_lsu_core_busy_o,
@@ -46,10 +47,11 @@ module bb_mshr_file
     input  logic lsu_mshr_sc_done_s2_i,
     input  logic lsu_mshr_atomic_accept_i,
 
-    // Install writes
-    output logic     mshr_arr_wr_valid_o,
-    output bank_wr_t mshr_arr_wr_o,
-    input  logic     arr_mshr_wr_ready_i,
+    // Install write queue
+    output logic          mshr_arr_inst_valid_o,
+    output install_beat_t mshr_arr_inst_o,
+    input  logic          arr_mshr_inst_done_valid_i,
+    input  install_done_t arr_mshr_inst_done_i,
 
     // Victim copies
     input logic       vb_mshr_copy_done_valid_i,
@@ -170,11 +172,11 @@ module bb_mshr_file
 
   // Late answers
   logic                                            answer_valid_q;
+  logic                                            answer_read_q;
   logic                                            answer_err_q;
-  logic                                            answer_portb_q;
   core_id_t                                        answer_id_q;
+  data_t                                           answer_data_q;
   logic                                            answer_fire;
-  logic                                            answer_hold;
   logic                                            answer_load;
   logic                                            answer_read;
   mshr_id_t                                        late_id;
@@ -184,10 +186,8 @@ module bb_mshr_file
   // Install sequencer
   mshr_id_t                                        install_read_id;
   dword_t                                          install_read_beat;
-  logic                                            install_portb_free;
   logic                                            install_portb_read;
   logic       [   FILL_ROW_W-1:0]                  install_portb_row;
-  logic                                            install_portb_hold;
 
   // Op register
   logic                                            op_valid_q;
@@ -409,11 +409,11 @@ module bb_mshr_file
       .rd_data_o(portb_data)
   );
 
-  // Answer a load from the flit, else from the late answer stage
+  // Answer a load from the flit, else from the late answer register
   always_comb begin
     mshr_lsu_rsp_valid_o = dat_answer || answer_valid_q;
     mshr_lsu_rsp_o.id    = answer_id_q;
-    mshr_lsu_rsp_o.data  = answer_err_q ? '0 : portb_data;
+    mshr_lsu_rsp_o.data  = answer_data_q;
     mshr_lsu_rsp_o.err   = answer_err_q;
     if (dat_answer) begin
       mshr_lsu_rsp_o.id   = entry_answer_id[dat_id][dat_beat];
@@ -423,16 +423,17 @@ module bb_mshr_file
   end
 
   assign answer_fire = answer_valid_q && !dat_answer && lsu_mshr_rsp_ready_i;
-  assign answer_hold = answer_valid_q && answer_portb_q;
+
+  // Ask the pipeline to close the core port while an answer waits, so the register drains
+  assign mshr_lsu_rsp_pending_o = answer_valid_q;
 
   // Start a late answer
-  // A late answer owns port B from its read until the pipeline takes it, so neither side
-  // reads while the other still has data on the port. The next answer starts only once the
-  // register is empty, to keep the late ready input away from the port B address.
+  // The next answer is taken only while the register and the read in flight are both empty by
+  // their flops, so the response ready input never reaches the port B address. An answer of an
+  // error fill needs no read and goes to the register at once.
   assign late_any = entry_late_valid != '0;
   assign late_id = round_robin(entry_late_valid, late_last_q);
-  assign answer_load = late_any && !answer_valid_q &&
-                       (entry_late_err[late_id] || !install_portb_hold);
+  assign answer_load = late_any && !answer_valid_q && !answer_read_q;
   assign answer_read = answer_load && !entry_late_err[late_id];
 
   // Tell the entries which answer was read and which one was taken
@@ -445,23 +446,38 @@ module bb_mshr_file
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      answer_read_q  <= 1'b0;
       answer_valid_q <= 1'b0;
-    end else if (answer_load || answer_fire) begin
-      answer_valid_q <= answer_load;
+    end else begin
+      answer_read_q <= answer_read;
+      if (answer_fire) begin
+        answer_valid_q <= 1'b0;
+      end else if (answer_read_q || (answer_load && !answer_read)) begin
+        answer_valid_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answer_err_q   <= 1'b0;
-      answer_portb_q <= 1'b0;
-      answer_id_q    <= '0;
-      late_last_q    <= '0;
+      answer_err_q <= 1'b0;
+      answer_id_q  <= '0;
+      late_last_q  <= '0;
     end else if (answer_load) begin
-      answer_err_q   <= entry_late_err[late_id];
-      answer_portb_q <= !entry_late_err[late_id];
-      answer_id_q    <= entry_late_id[late_id];
-      late_last_q    <= late_id;
+      answer_err_q <= entry_late_err[late_id];
+      answer_id_q  <= entry_late_id[late_id];
+      late_last_q  <= late_id;
+    end
+  end
+
+  // Capture the port B data of the answer, or zero for an error fill
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_data_q <= '0;
+    end else if (answer_read_q) begin
+      answer_data_q <= portb_data;
+    end else if (answer_load) begin
+      answer_data_q <= '0;
     end
   end
 
@@ -470,31 +486,29 @@ module bb_mshr_file
     install_ready = entry_install_ready & ~merge_valid;
   end
 
-  assign install_portb_free = !answer_read && !answer_hold;
-
   bb_mshr_install u_install (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .entry_ready_i      (install_ready),
-      .entry_set_i        (entry_set),
-      .entry_way_i        (entry_way),
-      .entry_start_o      (install_start),
-      .entry_done_o       (install_done),
-      .read_id_o          (install_read_id),
-      .read_beat_o        (install_read_beat),
-      .overlay_data_i     (entry_overlay_data[install_read_id]),
-      .overlay_strb_i     (entry_overlay_strb[install_read_id]),
-      .portb_free_i       (install_portb_free),
-      .portb_read_o       (install_portb_read),
-      .portb_row_o        (install_portb_row),
-      .portb_data_i       (portb_data),
-      .portb_hold_o       (install_portb_hold),
-      .mshr_arr_wr_valid_o(mshr_arr_wr_valid_o),
-      .mshr_arr_wr_o      (mshr_arr_wr_o),
-      .arr_mshr_wr_ready_i(arr_mshr_wr_ready_i)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .entry_ready_i             (install_ready),
+      .entry_set_i               (entry_set),
+      .entry_way_i               (entry_way),
+      .entry_start_o             (install_start),
+      .entry_done_o              (install_done),
+      .read_id_o                 (install_read_id),
+      .read_beat_o               (install_read_beat),
+      .overlay_data_i            (entry_overlay_data[install_read_id]),
+      .overlay_strb_i            (entry_overlay_strb[install_read_id]),
+      .answer_read_i             (answer_read),
+      .portb_read_o              (install_portb_read),
+      .portb_row_o               (install_portb_row),
+      .portb_data_i              (portb_data),
+      .mshr_arr_inst_valid_o     (mshr_arr_inst_valid_o),
+      .mshr_arr_inst_o           (mshr_arr_inst_o),
+      .arr_mshr_inst_done_valid_i(arr_mshr_inst_done_valid_i),
+      .arr_mshr_inst_done_i      (arr_mshr_inst_done_i)
   );
 
-  // Share port B
+  // Share port B, a late answer first
   assign portb_read = answer_read || install_portb_read;
   assign portb_row  = answer_read ? {late_id, entry_late_dword[late_id]} : install_portb_row;
 

@@ -10,26 +10,33 @@ module bb_mshr_file_checker
     /* verilator lint_on SYNCASYNCNET */
 
     // Ports of the MSHR file
-    input logic      lsu_mshr_alloc_valid_s1_i,
-    input req_msg_e  alloc_msg,
-    input logic      alloc_way_valid,
-    input moesi_e    alloc_line_state,
-    input logic      lsu_mshr_merge_valid_s1_i,
-    input mshr_id_t  lsu_mshr_merge_id_s1_i,
-    input logic      mshr_lsu_op_valid_o,
-    input mshr_op_t  mshr_lsu_op_o,
-    input logic      lsu_mshr_op_ready_i,
-    input logic      lsu_mshr_replay_done_s1_i,
-    input mshr_id_t  lsu_mshr_replay_id_s1_i,
-    input logic      mshr_arr_wr_valid_o,
-    input bank_wr_t  mshr_arr_wr_o,
-    input logic      arr_mshr_wr_ready_i,
-    input logic      mshr_fab_req_valid_o,
-    input req_flit_t mshr_fab_req_o,
-    input logic      fab_mshr_req_ready_i,
-    input logic      mshr_fab_ack_valid_o,
-    input ack_flit_t mshr_fab_ack_o,
-    input logic      fab_mshr_ack_ready_i,
+    input logic          lsu_mshr_alloc_valid_s1_i,
+    input req_msg_e      alloc_msg,
+    input logic          alloc_way_valid,
+    input moesi_e        alloc_line_state,
+    input logic          lsu_mshr_merge_valid_s1_i,
+    input mshr_id_t      lsu_mshr_merge_id_s1_i,
+    input logic          mshr_lsu_op_valid_o,
+    input mshr_op_t      mshr_lsu_op_o,
+    input logic          lsu_mshr_op_ready_i,
+    input logic          lsu_mshr_replay_done_s1_i,
+    input mshr_id_t      lsu_mshr_replay_id_s1_i,
+    input logic          mshr_arr_inst_valid_o,
+    input mshr_id_t      mshr_arr_inst_id,
+    input logic          mshr_arr_inst_last,
+    input way_t          mshr_arr_inst_way,
+    input bank_row_t     mshr_arr_inst_row,
+    input logic          arr_mshr_inst_done_valid_i,
+    input install_done_t arr_mshr_inst_done_i,
+    input logic          mshr_lsu_rsp_valid_o,
+    input logic          mshr_lsu_rsp_pending_o,
+    input logic          lsu_mshr_rsp_ready_i,
+    input logic          mshr_fab_req_valid_o,
+    input req_flit_t     mshr_fab_req_o,
+    input logic          fab_mshr_req_ready_i,
+    input logic          mshr_fab_ack_valid_o,
+    input ack_flit_t     mshr_fab_ack_o,
+    input logic          fab_mshr_ack_ready_i,
 
     // Entry state
     input logic       [MSHRS-1:0]                 entry_active,
@@ -60,8 +67,20 @@ module bb_mshr_file_checker
     input dword_t                     dat_beat,
     input logic     [MSHR_SLOT_W-1:0] op_slot_q,
 
+    // Install sequencer and port B
+    input logic [INSTALL_SLOT_W:0] queue_free_q,
+    input logic                    install_portb_read,
+    input logic                    answer_read,
+    input logic                    dat_answer,
+
     // Late answer and acknowledgement registers
     input logic     answer_valid_q,
+    input logic     answer_read_q,
+    input logic     answer_load,
+    input logic     answer_fire,
+    input core_id_t answer_id_q,
+    input logic     answer_err_q,
+    input data_t    answer_data_q,
     input mshr_id_t late_last_q,
     input logic     ack_valid_q,
     input logic     ack_shared_q,
@@ -76,13 +95,26 @@ module bb_mshr_file_checker
     input logic                     ack_free
 );
 
-  logic     [     MSHRS-1:0]                  replay_seen_q;
-  logic     [     MSHRS-1:0][MSHR_SLOT_W-1:0] replay_last_q;
-  logic     [     MSHRS-1:0]                  granted_q;
-  logic     [     MSHRS-1:0]                  shared_install_q;
-  logic                                       op_fire;
-  logic     [MSHR_SLOTS-1:0]                  slot_one;
-  mshr_id_t                                   op_id;
+  localparam int unsigned COUNT_W = INSTALL_SLOT_W + 2;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  localparam int unsigned SHADOW_SLOTS = 2 * INSTALL_SLOTS;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_SLOTS);
+
+  typedef logic [SHADOW_W-1:0] shadow_slot_t;
+
+  count_t                                            queued_q;
+  install_done_t [SHADOW_SLOTS-1:0]                  shadow_q;
+  shadow_slot_t                                      shadow_head_q;
+  shadow_slot_t                                      shadow_tail_q;
+  logic          [       MSHRS-1:0]                  replay_seen_q;
+  logic          [       MSHRS-1:0][MSHR_SLOT_W-1:0] replay_last_q;
+  logic          [       MSHRS-1:0]                  granted_q;
+  logic          [       MSHRS-1:0]                  shared_install_q;
+  logic                                              op_fire;
+  logic          [  MSHR_SLOTS-1:0]                  slot_one;
+  mshr_id_t                                          op_id;
 
   assign slot_one = MSHR_SLOTS'(1);
   assign op_fire = mshr_lsu_op_valid_o && lsu_mshr_op_ready_i;
@@ -114,6 +146,32 @@ module bb_mshr_file_checker
     end
   end
 
+  // Count the beats pushed and not yet reported written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      queued_q <= queued_q + count_t'(mshr_arr_inst_valid_o) - count_t'(arr_mshr_inst_done_valid_i);
+    end
+  end
+
+  // Follow the pushed beats in order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_head_q <= '0;
+      shadow_tail_q <= '0;
+    end else begin
+      if (mshr_arr_inst_valid_o) begin
+        shadow_q[shadow_tail_q].id   <= mshr_arr_inst_id;
+        shadow_q[shadow_tail_q].last <= mshr_arr_inst_last;
+        shadow_tail_q                <= shadow_tail_q + shadow_slot_t'(1);
+      end
+      if (arr_mshr_inst_done_valid_i) begin
+        shadow_head_q <= shadow_head_q + shadow_slot_t'(1);
+      end
+    end
+  end
+
   // Handshakes
   a_op_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -135,16 +193,75 @@ module bb_mshr_file_checker
       mshr_fab_ack_o
   ));
 
-  a_install_stable :
+  // Install write queue credits
+  a_install_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mshr_arr_wr_valid_o && !arr_mshr_wr_ready_i |=>
-      mshr_arr_wr_valid_o && $stable(
-      mshr_arr_wr_o
+    queue_free_q <= (INSTALL_SLOT_W + 1)'(INSTALL_SLOTS));
+
+  a_install_credit_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install_portb_read |-> queue_free_q != '0);
+
+  a_install_credit_balance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_t'(queue_free_q) + count_t'(mshr_arr_inst_valid_o) + queued_q == count_t'(INSTALL_SLOTS));
+
+  a_install_no_push_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_arr_inst_valid_o |-> queued_q < count_t'(INSTALL_SLOTS));
+
+  a_install_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arr_mshr_inst_done_valid_i |-> queued_q != '0);
+
+  a_install_push_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_arr_inst_valid_o |-> entry_active[mshr_arr_inst_id] &&
+      mshr_arr_inst_way == entry_way[mshr_arr_inst_id] &&
+      mshr_arr_inst_row[BANK_ROW_W-1-:SET_W] == entry_set[mshr_arr_inst_id] &&
+      mshr_arr_inst_last == (mshr_arr_inst_row[DWORD_W-1:0] == dword_t'(DWORDS - 1)));
+
+  a_install_done_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arr_mshr_inst_done_valid_i |-> arr_mshr_inst_done_i == shadow_q[shadow_head_q]);
+
+  a_install_push_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_arr_inst_valid_o == $past(
+      install_portb_read
   ));
 
-  a_install_full_strobes :
+  // Port B and the late answer register
+  a_portb_one_reader :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(answer_read && install_portb_read));
+
+  a_answer_idle_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mshr_arr_wr_valid_o |-> mshr_arr_wr_o.strb == '1);
+    answer_load |-> !answer_valid_q && !answer_read_q);
+
+  a_answer_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_read_q |=> answer_valid_q);
+
+  a_answer_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_valid_q && !answer_fire |=>
+      answer_valid_q && $stable(
+      answer_id_q
+  ) && $stable(
+      answer_err_q
+  ) && $stable(
+      answer_data_q
+  ));
+
+  a_answer_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_fire == (answer_valid_q && !dat_answer && lsu_mshr_rsp_ready_i));
+
+  a_answer_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_lsu_rsp_pending_o == answer_valid_q);
+
+  a_answer_sources :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_lsu_rsp_valid_o == (dat_answer || answer_valid_q));
 
   // Pipeline requests
   a_alloc_has_room :
@@ -240,7 +357,7 @@ module bb_mshr_file_checker
     a_retire_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_active[k] && !entry_active_next[k] |->
-        !(answer_valid_q && late_last_q == mshr_id_t'(k)));
+        !((answer_valid_q || answer_read_q) && late_last_q == mshr_id_t'(k)));
 
     for (genvar j = k + 1; j < MSHRS; j++) begin : g_pair
       a_one_entry_per_line :
@@ -271,62 +388,79 @@ module bb_mshr_file_checker
 endmodule
 
 bind bb_mshr_file bb_mshr_file_checker u_checker (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .lsu_mshr_alloc_valid_s1_i(lsu_mshr_alloc_valid_s1_i),
-    .alloc_msg                (lsu_mshr_alloc_s1_i.msg),
-    .alloc_way_valid          (lsu_mshr_alloc_s1_i.way_valid),
-    .alloc_line_state         (lsu_mshr_alloc_s1_i.line_state),
-    .lsu_mshr_merge_valid_s1_i(lsu_mshr_merge_valid_s1_i),
-    .lsu_mshr_merge_id_s1_i   (lsu_mshr_merge_id_s1_i),
-    .mshr_lsu_op_valid_o      (mshr_lsu_op_valid_o),
-    .mshr_lsu_op_o            (mshr_lsu_op_o),
-    .lsu_mshr_op_ready_i      (lsu_mshr_op_ready_i),
-    .lsu_mshr_replay_done_s1_i(lsu_mshr_replay_done_s1_i),
-    .lsu_mshr_replay_id_s1_i  (lsu_mshr_replay_id_s1_i),
-    .mshr_arr_wr_valid_o      (mshr_arr_wr_valid_o),
-    .mshr_arr_wr_o            (mshr_arr_wr_o),
-    .arr_mshr_wr_ready_i      (arr_mshr_wr_ready_i),
-    .mshr_fab_req_valid_o     (mshr_fab_req_valid_o),
-    .mshr_fab_req_o           (mshr_fab_req_o),
-    .fab_mshr_req_ready_i     (fab_mshr_req_ready_i),
-    .mshr_fab_ack_valid_o     (mshr_fab_ack_valid_o),
-    .mshr_fab_ack_o           (mshr_fab_ack_o),
-    .fab_mshr_ack_ready_i     (fab_mshr_ack_ready_i),
-    .entry_active             (entry_active),
-    .entry_active_next        (entry_active_next),
-    .entry_line               (entry_line),
-    .entry_merge_ok           (entry_merge_ok),
-    .entry_way_reserved       (entry_way_reserved),
-    .entry_set                (entry_set),
-    .entry_way                (entry_way),
-    .entry_expect_fill        (entry_expect_fill),
-    .entry_expect_grant       (entry_expect_grant),
-    .entry_expect_atomic      (entry_expect_atomic),
-    .entry_present            (entry_present),
-    .entry_slot_valid         (entry_slot_valid),
-    .entry_slot_done          (entry_slot_done),
-    .entry_slot_issued        (entry_slot_issued),
-    .entry_ack_retire         (entry_ack_retire),
-    .alloc_valid              (alloc_valid),
-    .ack_taken                (ack_taken),
-    .entry_req_valid          (entry_req_valid),
-    .entry_req                (entry_req),
-    .dat_write                (dat_write),
-    .dat_row_write            (dat_row_write),
-    .dat_is_fill              (dat_is_fill),
-    .dat_id                   (dat_id),
-    .dat_beat                 (dat_beat),
-    .op_slot_q                (op_slot_q),
-    .answer_valid_q           (answer_valid_q),
-    .late_last_q              (late_last_q),
-    .ack_valid_q              (ack_valid_q),
-    .ack_shared_q             (ack_shared_q),
-    .ack_owner_q              (ack_owner_q),
-    .held_valid_q             (held_valid_q),
-    .held_release_q           (held_release_q),
-    .held_count_q             (held_count_q),
-    .held_capture             (held_capture),
-    .held_to_ack              (held_to_ack),
-    .ack_free                 (ack_free)
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .lsu_mshr_alloc_valid_s1_i (lsu_mshr_alloc_valid_s1_i),
+    .alloc_msg                 (lsu_mshr_alloc_s1_i.msg),
+    .alloc_way_valid           (lsu_mshr_alloc_s1_i.way_valid),
+    .alloc_line_state          (lsu_mshr_alloc_s1_i.line_state),
+    .lsu_mshr_merge_valid_s1_i (lsu_mshr_merge_valid_s1_i),
+    .lsu_mshr_merge_id_s1_i    (lsu_mshr_merge_id_s1_i),
+    .mshr_lsu_op_valid_o       (mshr_lsu_op_valid_o),
+    .mshr_lsu_op_o             (mshr_lsu_op_o),
+    .lsu_mshr_op_ready_i       (lsu_mshr_op_ready_i),
+    .lsu_mshr_replay_done_s1_i (lsu_mshr_replay_done_s1_i),
+    .lsu_mshr_replay_id_s1_i   (lsu_mshr_replay_id_s1_i),
+    .mshr_arr_inst_valid_o     (mshr_arr_inst_valid_o),
+    .mshr_arr_inst_id          (mshr_arr_inst_o.id),
+    .mshr_arr_inst_last        (mshr_arr_inst_o.last),
+    .mshr_arr_inst_way         (mshr_arr_inst_o.way),
+    .mshr_arr_inst_row         (mshr_arr_inst_o.row),
+    .arr_mshr_inst_done_valid_i(arr_mshr_inst_done_valid_i),
+    .arr_mshr_inst_done_i      (arr_mshr_inst_done_i),
+    .mshr_lsu_rsp_valid_o      (mshr_lsu_rsp_valid_o),
+    .mshr_lsu_rsp_pending_o    (mshr_lsu_rsp_pending_o),
+    .lsu_mshr_rsp_ready_i      (lsu_mshr_rsp_ready_i),
+    .mshr_fab_req_valid_o      (mshr_fab_req_valid_o),
+    .mshr_fab_req_o            (mshr_fab_req_o),
+    .fab_mshr_req_ready_i      (fab_mshr_req_ready_i),
+    .mshr_fab_ack_valid_o      (mshr_fab_ack_valid_o),
+    .mshr_fab_ack_o            (mshr_fab_ack_o),
+    .fab_mshr_ack_ready_i      (fab_mshr_ack_ready_i),
+    .entry_active              (entry_active),
+    .entry_active_next         (entry_active_next),
+    .entry_line                (entry_line),
+    .entry_merge_ok            (entry_merge_ok),
+    .entry_way_reserved        (entry_way_reserved),
+    .entry_set                 (entry_set),
+    .entry_way                 (entry_way),
+    .entry_expect_fill         (entry_expect_fill),
+    .entry_expect_grant        (entry_expect_grant),
+    .entry_expect_atomic       (entry_expect_atomic),
+    .entry_present             (entry_present),
+    .entry_slot_valid          (entry_slot_valid),
+    .entry_slot_done           (entry_slot_done),
+    .entry_slot_issued         (entry_slot_issued),
+    .entry_ack_retire          (entry_ack_retire),
+    .alloc_valid               (alloc_valid),
+    .ack_taken                 (ack_taken),
+    .entry_req_valid           (entry_req_valid),
+    .entry_req                 (entry_req),
+    .dat_write                 (dat_write),
+    .dat_row_write             (dat_row_write),
+    .dat_is_fill               (dat_is_fill),
+    .dat_id                    (dat_id),
+    .dat_beat                  (dat_beat),
+    .op_slot_q                 (op_slot_q),
+    .queue_free_q              (u_install.queue_free_q),
+    .install_portb_read        (install_portb_read),
+    .answer_read               (answer_read),
+    .dat_answer                (dat_answer),
+    .answer_valid_q            (answer_valid_q),
+    .answer_read_q             (answer_read_q),
+    .answer_load               (answer_load),
+    .answer_fire               (answer_fire),
+    .answer_id_q               (answer_id_q),
+    .answer_err_q              (answer_err_q),
+    .answer_data_q             (answer_data_q),
+    .late_last_q               (late_last_q),
+    .ack_valid_q               (ack_valid_q),
+    .ack_shared_q              (ack_shared_q),
+    .ack_owner_q               (ack_owner_q),
+    .held_valid_q              (held_valid_q),
+    .held_release_q            (held_release_q),
+    .held_count_q              (held_count_q),
+    .held_capture              (held_capture),
+    .held_to_ack               (held_to_ack),
+    .ack_free                  (ack_free)
 );

@@ -20,42 +20,41 @@ module bb_mshr_install
     input  strb_t    overlay_strb_i,
 
     // Fill buffer port B
-    input  logic                   portb_free_i,
+    input  logic                   answer_read_i,
     output logic                   portb_read_o,
     output logic  [FILL_ROW_W-1:0] portb_row_o,
     input  data_t                  portb_data_i,
-    output logic                   portb_hold_o,
 
-    // Bank write
-    output logic     mshr_arr_wr_valid_o,
-    output bank_wr_t mshr_arr_wr_o,
-    input  logic     arr_mshr_wr_ready_i
+    // Install write queue
+    output logic          mshr_arr_inst_valid_o,
+    output install_beat_t mshr_arr_inst_o,
+    input  logic          arr_mshr_inst_done_valid_i,
+    input  install_done_t arr_mshr_inst_done_i
 );
 
+  localparam int unsigned QUEUE_FREE_W = INSTALL_SLOT_W + 1;
+  localparam dword_t LAST_DWORD = dword_t'(DWORDS - 1);
+
+  typedef logic [QUEUE_FREE_W-1:0] queue_free_t;
+
   // Read side
-  logic     read_active_q;
-  mshr_id_t read_id_q;
-  dword_t   read_beat_q;
-  logic     start;
-  mshr_id_t start_id;
-  logic     read_busy;
-  mshr_id_t read_id;
-  logic     read_fire;
-  logic     read_last;
+  logic        read_active_q;
+  mshr_id_t    read_id_q;
+  dword_t      read_beat_q;
+  logic        start;
+  mshr_id_t    start_id;
+  logic        read_fire;
+  logic        read_last;
+  queue_free_t queue_free_q;
 
-  // Write side
-  logic     write_valid_q;
-  mshr_id_t write_id_q;
-  dword_t   write_beat_q;
-  set_t     write_set_q;
-  way_t     write_way_q;
-  data_t    overlay_data_q;
-  strb_t    overlay_strb_q;
-  logic     write_fire;
-  logic     write_free;
-
-  assign write_fire = write_valid_q && arr_mshr_wr_ready_i;
-  assign write_free = !write_valid_q || arr_mshr_wr_ready_i;
+  // Push side
+  logic        write_valid_q;
+  mshr_id_t    write_id_q;
+  dword_t      write_beat_q;
+  set_t        write_set_q;
+  way_t        write_way_q;
+  data_t       overlay_data_q;
+  strb_t       overlay_strb_q;
 
   // Pick the lowest ready entry
   always_comb begin
@@ -67,13 +66,12 @@ module bb_mshr_install
     end
   end
 
-  assign start     = !read_active_q && (entry_ready_i != '0);
-  assign read_busy = read_active_q || start;
-  assign read_id   = read_active_q ? read_id_q : start_id;
-
-  // Read one beat per cycle while the previous beat leaves port B
-  assign read_fire = read_busy && portb_free_i && write_free;
-  assign read_last = read_beat_q == dword_t'(DWORDS - 1);
+  // Read one beat per cycle while the queue has a free entry
+  // Every term is a flop, and a late answer takes port B first. A line starts in the cycle of
+  // the last read of the line before it, or in an idle cycle, and is read from the next cycle.
+  assign read_fire = read_active_q && (queue_free_q != '0) && !answer_read_i;
+  assign read_last = read_beat_q == LAST_DWORD;
+  assign start     = (!read_active_q || (read_fire && read_last)) && (entry_ready_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,21 +83,30 @@ module bb_mshr_install
         read_id_q <= start_id;
       end
       if (read_fire) begin
-        read_beat_q <= read_beat_q + 1'b1;
+        read_beat_q <= read_beat_q + dword_t'(1);
       end
-      if (read_fire && read_last) begin
-        read_active_q <= 1'b0;
-      end else if (start) begin
+      if (start) begin
         read_active_q <= 1'b1;
+      end else if (read_fire && read_last) begin
+        read_active_q <= 1'b0;
       end
     end
   end
 
-  // Hold the beat on port B until the bank takes it
+  // Count the free entries of the install write queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_free_q <= queue_free_t'(INSTALL_SLOTS);
+    end else if (read_fire != arr_mshr_inst_done_valid_i) begin
+      queue_free_q <= read_fire ? queue_free_q - queue_free_t'(1) : queue_free_q + queue_free_t'(1);
+    end
+  end
+
+  // Push every beat in the cycle after its read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
-    end else if (read_fire || write_fire) begin
+    end else begin
       write_valid_q <= read_fire;
     end
   end
@@ -113,44 +120,45 @@ module bb_mshr_install
       overlay_data_q <= '0;
       overlay_strb_q <= '0;
     end else if (read_fire) begin
-      write_id_q     <= read_id;
+      write_id_q     <= read_id_q;
       write_beat_q   <= read_beat_q;
-      write_set_q    <= entry_set_i[read_id];
-      write_way_q    <= entry_way_i[read_id];
+      write_set_q    <= entry_set_i[read_id_q];
+      write_way_q    <= entry_way_i[read_id_q];
       overlay_data_q <= overlay_data_i;
       overlay_strb_q <= overlay_strb_i;
     end
   end
 
-  // Start and finish the entries
+  // Start the entries and finish each at the bank write of its last beat
   always_comb begin
     entry_start_o = '0;
     entry_done_o  = '0;
     if (start) begin
       entry_start_o[start_id] = 1'b1;
     end
-    if (write_fire && write_beat_q == dword_t'(DWORDS - 1)) begin
-      entry_done_o[write_id_q] = 1'b1;
+    if (arr_mshr_inst_done_valid_i && arr_mshr_inst_done_i.last) begin
+      entry_done_o[arr_mshr_inst_done_i.id] = 1'b1;
     end
   end
 
-  assign read_id_o    = read_id;
+  assign read_id_o    = read_id_q;
   assign read_beat_o  = read_beat_q;
   assign portb_read_o = read_fire;
-  assign portb_row_o  = {read_id, read_beat_q};
-  assign portb_hold_o = write_valid_q && !arr_mshr_wr_ready_i;
+  assign portb_row_o  = {read_id_q, read_beat_q};
 
   // Overlay the older stores on the line data
-  // Port B data arrives late in the cycle, so only a byte mux sits between it and the bank.
+  // Port B data arrives late in the cycle, so only a byte mux sits between it and the queue.
   always_comb begin
-    mshr_arr_wr_o.way  = write_way_q;
-    mshr_arr_wr_o.row  = {write_set_q, write_beat_q};
-    mshr_arr_wr_o.strb = '1;
+    mshr_arr_inst_o.id   = write_id_q;
+    mshr_arr_inst_o.last = write_beat_q == LAST_DWORD;
+    mshr_arr_inst_o.way  = write_way_q;
+    mshr_arr_inst_o.row  = {write_set_q, write_beat_q};
     for (int unsigned b = 0; b < STRB_W; b++) begin
-      mshr_arr_wr_o.data[b*8+:8] = overlay_strb_q[b] ? overlay_data_q[b*8+:8] : portb_data_i[b*8+:8];
+      mshr_arr_inst_o.data[b*8+:8] = overlay_strb_q[b] ? overlay_data_q[b*8+:8] :
+                                                         portb_data_i[b*8+:8];
     end
   end
 
-  assign mshr_arr_wr_valid_o = write_valid_q;
+  assign mshr_arr_inst_valid_o = write_valid_q;
 
 endmodule

@@ -22,7 +22,7 @@ module bb_mshr_file_formal
     input logic          lsu_mshr_rsp_ready_i,
     input logic          lsu_mshr_sc_done_s2_i,
     input logic          lsu_mshr_atomic_accept_i,
-    input logic          arr_mshr_wr_ready_i,
+    input logic          arrays_write_i,
     input logic          vb_mshr_copy_done_valid_i,
     input burst_req_t    vb_mshr_copy_done_i,
     input logic          fab_mshr_req_ready_i,
@@ -43,10 +43,13 @@ module bb_mshr_file_formal
   mshr_op_t  mshr_lsu_op_o;
   logic      mshr_lsu_rsp_valid_o;
   core_rsp_t mshr_lsu_rsp_o;
+  logic      mshr_lsu_rsp_pending_o;
   logic      mshr_lsu_core_busy_o;
   logic      mshr_lsu_empty_o;
-  logic      mshr_arr_wr_valid_o;
-  bank_wr_t  mshr_arr_wr_o;
+  logic          mshr_arr_inst_valid_o;
+  install_beat_t mshr_arr_inst_o;
+  logic          arr_mshr_inst_done_valid_i;
+  install_done_t arr_mshr_inst_done_i;
   logic      mshr_fab_req_valid_o;
   req_flit_t mshr_fab_req_o;
   logic      mshr_fab_ack_valid_o;
@@ -59,11 +62,55 @@ module bb_mshr_file_formal
   logic      duplicate_line;
   logic      shared_way;
 
+  // Install write queue of the arrays, deeper than the real one so an overflow can be seen
+  localparam int unsigned QUEUE_SLOTS = 2 * INSTALL_SLOTS;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_SLOTS);
+
+  typedef logic [QUEUE_W-1:0] queue_slot_t;
+  typedef logic [QUEUE_W:0] queue_count_t;
+
+  install_done_t [QUEUE_SLOTS-1:0] queue_q;
+  queue_slot_t                     queue_head_q;
+  queue_slot_t                     queue_tail_q;
+  queue_count_t                    queue_count_q;
+  logic                            queue_pop;
+  logic                            done_valid_q;
+  install_done_t                   done_q;
+
   // Reset in the first cycle only
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_ni = !init_q;
 
   bb_mshr_file u_mshr_file (.*);
+
+  // Write the queue head whenever the free input grants the bank, and report it a cycle later
+  assign queue_pop = arrays_write_i && (queue_count_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+      done_valid_q  <= 1'b0;
+      done_q        <= '0;
+    end else begin
+      if (mshr_arr_inst_valid_o) begin
+        queue_q[queue_tail_q].id   <= mshr_arr_inst_o.id;
+        queue_q[queue_tail_q].last <= mshr_arr_inst_o.last;
+        queue_tail_q               <= queue_tail_q + queue_slot_t'(1);
+      end
+      if (queue_pop) begin
+        queue_head_q <= queue_head_q + queue_slot_t'(1);
+      end
+      queue_count_q <= queue_count_q + queue_count_t'(mshr_arr_inst_valid_o) -
+                       queue_count_t'(queue_pop);
+      done_valid_q  <= queue_pop;
+      done_q        <= queue_q[queue_head_q];
+    end
+  end
+
+  assign arr_mshr_inst_done_valid_i = done_valid_q;
+  assign arr_mshr_inst_done_i       = done_q;
 
   // Use two sets and eight tags
   m_small_lines :
@@ -119,6 +166,22 @@ module bb_mshr_file_formal
   c_retire :
   cover property (@(posedge clk_i) rst_ni
       && ((u_mshr_file.entry_active & ~u_mshr_file.entry_active_next) != '0));
+
+  // Install credits stay within the queue
+  f_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_mshr_file.u_install.queue_free_q <= (INSTALL_SLOT_W + 1)'(INSTALL_SLOTS));
+
+  // No push into a full queue
+  f_no_push_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !mshr_arr_inst_valid_o || (queue_count_q < queue_count_t'(INSTALL_SLOTS)));
+
+  // Every queue entry is free, read, queued or being reported
+  f_credit_balance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_count_t'(u_mshr_file.u_install.queue_free_q) + queue_count_t'(mshr_arr_inst_valid_o)
+      + queue_count_q + queue_count_t'(done_valid_q) == queue_count_t'(INSTALL_SLOTS));
 
   // Free flag only with an idle MSHR
   f_free_flag :

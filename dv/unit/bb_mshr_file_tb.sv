@@ -110,7 +110,9 @@ module bb_mshr_file_tb #(
     bit           atomic_seen;
     data_t        atomic_data;
     bit           atomic_err;
+    bit [7:0]     pushed;
     bit [7:0]     written;
+    bit           install_reported;
     int           install_start;
     bit [MSHR_SLOTS:0] boundary;
     bit           installed_once;
@@ -154,7 +156,9 @@ module bb_mshr_file_tb #(
       err_seen          = 1'b0;
       grant_seen        = 1'b0;
       atomic_seen       = 1'b0;
+      pushed            = '0;
       written           = '0;
+      install_reported  = 1'b0;
       install_op_done   = 1'b0;
       boundary          = '0;
       fill_error_pulsed = 1'b0;
@@ -208,13 +212,15 @@ module bb_mshr_file_tb #(
   logic          rsp_valid;
   core_rsp_t     rsp;
   logic          rsp_ready;
+  logic          rsp_pending;
   logic          core_busy;
   logic          lsu_empty;
   logic          sc_done;
   logic          atomic_accept;
-  logic          arr_wr_valid;
-  bank_wr_t      arr_wr;
-  logic          arr_wr_ready;
+  logic          inst_valid;
+  install_beat_t inst;
+  logic          inst_done_valid;
+  install_done_t inst_done;
   logic          copy_done_valid;
   burst_req_t    copy_done;
   logic          req_valid;
@@ -259,13 +265,15 @@ module bb_mshr_file_tb #(
       .mshr_lsu_rsp_valid_o         (rsp_valid),
       .mshr_lsu_rsp_o               (rsp),
       .lsu_mshr_rsp_ready_i         (rsp_ready),
+      .mshr_lsu_rsp_pending_o       (rsp_pending),
       .mshr_lsu_core_busy_o         (core_busy),
       .mshr_lsu_empty_o             (lsu_empty),
       .lsu_mshr_sc_done_s2_i        (sc_done),
       .lsu_mshr_atomic_accept_i     (atomic_accept),
-      .mshr_arr_wr_valid_o          (arr_wr_valid),
-      .mshr_arr_wr_o                (arr_wr),
-      .arr_mshr_wr_ready_i          (arr_wr_ready),
+      .mshr_arr_inst_valid_o        (inst_valid),
+      .mshr_arr_inst_o              (inst),
+      .arr_mshr_inst_done_valid_i   (inst_done_valid),
+      .arr_mshr_inst_done_i         (inst_done),
       .vb_mshr_copy_done_valid_i    (copy_done_valid),
       .vb_mshr_copy_done_i          (copy_done),
       .mshr_fab_req_valid_o         (req_valid),
@@ -301,6 +309,12 @@ module bb_mshr_file_tb #(
   core_op_t       core_queue      [$];
   dat_flit_t      forced_dat      [$];
   dat_flit_t      recent_dat      [$];
+  install_beat_t  install_queue   [$];
+  bit             install_write;
+  install_beat_t  install_write_beat;
+  bit             install_done_next;
+  install_done_t  install_done_beat;
+  int             install_queue_before;
   tag_t           array_tag       [SETS][WAYS];
   moesi_e         array_state     [SETS][WAYS];
   bit             id_busy         [CORE_IDS];
@@ -614,15 +628,14 @@ module bb_mshr_file_tb #(
     if (m.retiring || m.msg == REQ_ATOMIC_UNCACHED) begin
       return TRI_ANY;
     end
-    if (m.slot_count == MSHR_SLOTS || m.installed_once || m.written != '0 || m.install_op_done ||
+    if (m.slot_count == MSHR_SLOTS || m.installed_once || m.pushed != '0 || m.install_op_done ||
         m.grant_op_done || m.replay_started) begin
       return TRI_ZERO;
     end
-    if (m.err_seen || m.beats == '1 || m.grant_seen) begin
-      return TRI_ANY;
+    if (inst_valid && inst.id == mshr_id_t'(k)) begin
+      return TRI_ZERO;
     end
-    if (arr_wr_valid && m.way_valid && arr_wr.way == m.way &&
-        arr_wr.row[BANK_ROW_W-1-:SET_W] == line_set(m.line)) begin
+    if (m.err_seen || m.beats == '1 || m.grant_seen) begin
       return TRI_ANY;
     end
     return TRI_ONE;
@@ -1076,6 +1089,9 @@ module bb_mshr_file_tb #(
     bit       matched;
     string    stimulus;
 
+    if (rsp_pending === 1'b1 && rsp_valid !== 1'b1) begin
+      fail("late answer pending without a response", "rsp pending", "rsp valid", "no rsp valid");
+    end
     if (!(rsp_valid && rsp_ready)) begin
       if (strict_answer) begin
         fail("load not answered from its DAT flit", {$sformatf("fill flit beat %0d, rsp ready :: ",
@@ -1164,17 +1180,20 @@ module bb_mshr_file_tb #(
     bit [MSHR_SLOTS:0] fits;
     int       barrier_before;
     int       barrier_after;
-    if (!(arr_wr_valid && arr_wr_ready)) begin
+    install_beat_t beat;
+    if (!install_write) begin
       return;
     end
-    dword    = arr_wr.row[DWORD_W-1:0];
-    stimulus = $sformatf("bank write way %0d set %0d dword %0d data %h strb %h", arr_wr.way,
-                         arr_wr.row[BANK_ROW_W-1-:SET_W], dword, arr_wr.data, arr_wr.strb);
-    k = find_by_way(arr_wr.row[BANK_ROW_W-1-:SET_W], arr_wr.way);
+    beat     = install_write_beat;
+    dword    = beat.row[DWORD_W-1:0];
+    stimulus = $sformatf("bank write mshr %0d last %0b way %0d set %0d dword %0d data %h", beat.id,
+                         beat.last, beat.way, beat.row[BANK_ROW_W-1-:SET_W], dword, beat.data);
+    k = find_by_way(beat.row[BANK_ROW_W-1-:SET_W], beat.way);
     if (k < 0) begin
       fail("bank write to a way no mshr reserves", stimulus, "no write", "write");
       return;
     end
+    check("install beat mshr", stimulus, 128'(beat.id), 128'(k));
     m = mshr[k];
     stimulus = {stimulus, " :: ", describe(k)};
     last_progress = cycle;
@@ -1189,7 +1208,8 @@ module bb_mshr_file_tb #(
     if (m.written[dword]) begin
       fail("dword installed twice", stimulus, "one write per dword", "second write");
     end
-    check("install strobes", stimulus, 128'(arr_wr.strb), 128'(8'hFF));
+    check("install last flag", stimulus, 128'(beat.last),
+          128'((m.written | (8'b1 << dword)) == '1));
 
     // Work out which stores the install may overlay
     if (m.written == '0) begin
@@ -1218,14 +1238,14 @@ module bb_mshr_file_tb #(
     end
     fits = '0;
     for (int b = 0; b <= MSHR_SLOTS; b++) begin
-      if (m.boundary[b] && install_data(m, int'(dword), b) == arr_wr.data) begin
+      if (m.boundary[b] && install_data(m, int'(dword), b) == beat.data) begin
         fits[b] = 1'b1;
       end
     end
     if (fits == '0) begin
       fail("install data", stimulus, $sformatf("%h (fill with stores of slots below %0d)",
            install_data(m, int'(dword), lowest_bit(m.boundary)), lowest_bit(m.boundary)),
-           $sformatf("%h", arr_wr.data));
+           $sformatf("%h", beat.data));
     end else begin
       pass();
       m.boundary = fits;
@@ -1346,9 +1366,10 @@ module bb_mshr_file_tb #(
         m.victim = VICTIM_EVICTING;
       end
       MOP_INSTALL: begin
-        if (m.written != '1 || m.install_op_done) begin
-          fail("install op not expected", stimulus, "after 8 bank writes, once",
-               $sformatf("written %h", m.written));
+        if (m.written != '1 || !m.install_reported || m.install_op_done) begin
+          fail("install op not expected", stimulus,
+               "after 8 bank writes and the done pulse of the last, once",
+               $sformatf("written %h, last done %0b", m.written, m.install_reported));
           return;
         end
         any_overlay = 1'b0;
@@ -1808,6 +1829,52 @@ module bb_mshr_file_tb #(
     end
   endfunction
 
+  // Arrays agent
+  // The install write queue takes every push, writes its head into the bank when the bank is
+  // free (a random stall otherwise) and reports each write with a done pulse in the next cycle.
+  function automatic void drive_install_done();
+    if (install_done_next) begin
+      inst_done_valid = 1'b1;
+      inst_done       = install_done_beat;
+      if (install_done_beat.last) begin
+        mshr[install_done_beat.id].install_reported = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void write_install_queue();
+    install_queue_before = install_queue.size();
+    install_write        = install_queue.size() != 0 && percent(arr_ready_pct);
+    install_done_next    = install_write;
+    if (install_write) begin
+      install_write_beat     = install_queue.pop_front();
+      install_done_beat.id   = install_write_beat.id;
+      install_done_beat.last = install_write_beat.last;
+    end
+  endfunction
+
+  function automatic void push_install_queue();
+    string stimulus;
+    if (!inst_valid) begin
+      return;
+    end
+    stimulus = $sformatf("install push mshr %0d last %0b way %0d set %0d dword %0d", inst.id,
+                         inst.last, inst.way, inst.row[BANK_ROW_W-1-:SET_W],
+                         inst.row[DWORD_W-1:0]);
+    if (install_queue_before >= INSTALL_SLOTS) begin
+      fail("push into a full install write queue", stimulus,
+           $sformatf("at most %0d beats queued", INSTALL_SLOTS),
+           $sformatf("%0d queued", install_queue_before));
+    end else begin
+      pass();
+    end
+    if (mshr[inst.id].active) begin
+      mshr[inst.id].pushed[inst.row[DWORD_W-1:0]] = 1'b1;
+    end
+    install_queue.push_back(inst);
+    last_progress = cycle;
+  endfunction
+
   // Pipeline agent
   function automatic void drive_s1_result();
     MshrModel m;
@@ -1997,6 +2064,8 @@ module bb_mshr_file_tb #(
     copy_done       = '0;
     dat_valid       = 1'b0;
     dat             = '0;
+    inst_done_valid = 1'b0;
+    inst_done       = '0;
   endtask
 
   function automatic bit percent(int value);
@@ -2023,6 +2092,7 @@ module bb_mshr_file_tb #(
     s1_busy = s1_op_valid;
     drive_s1_result();
     drive_copy_done();
+    drive_install_done();
 
     // Snoop op that takes the line of an Upgrade
     if (!s1_busy) begin
@@ -2061,7 +2131,7 @@ module bb_mshr_file_tb #(
     op_ready     = percent(op_ready_pct);
     req_ready    = percent(req_ready_pct);
     ack_ready    = percent(ack_ready_pct);
-    arr_wr_ready = percent(arr_ready_pct);
+    write_install_queue();
     rsp_ready    = percent(rsp_ready_pct);
 
     // Probe a retiring mshr or present the next core op
@@ -2124,6 +2194,7 @@ module bb_mshr_file_tb #(
     apply_dat(strict_answer, strict_mshr, strict_dword);
     check_rsp(strict_answer, strict_mshr, strict_dword);
     check_bank_write();
+    push_install_queue();
     check_op();
     check_ack();
     check_req();
@@ -2136,8 +2207,8 @@ module bb_mshr_file_tb #(
     if (verbose) begin
       $display("cycle %0d lookup %h alloc %0b merge %0b op %0b/%0b %s dat %0b %s beat %0d txn %0d rsp %0b/%0b wr %0b/%0b req %0b/%0b ack %0b/%0b",
                cycle, lookup_line, alloc_valid, merge_valid, op_valid, op_ready, op.kind.name(),
-               dat_valid, dat.msg.name(), dat.beat, dat.txn, rsp_valid, rsp_ready, arr_wr_valid,
-               arr_wr_ready, req_valid, req_ready, ack_valid, ack_ready);
+               dat_valid, dat.msg.name(), dat.beat, dat.txn, rsp_valid, rsp_ready, inst_valid,
+               install_write, req_valid, req_ready, ack_valid, ack_ready);
     end
     cycle++;
   endtask
@@ -2242,7 +2313,8 @@ module bb_mshr_file_tb #(
     op_ready     = 1'b0;
     req_ready    = 1'b0;
     ack_ready    = 1'b0;
-    arr_wr_ready = 1'b0;
+    install_write     = 1'b0;
+    install_done_next = 1'b0;
     rsp_ready    = 1'b0;
     lookup_line  = '0;
     @(negedge clk);
@@ -2263,6 +2335,7 @@ module bb_mshr_file_tb #(
       id_busy[i] = 1'b0;
     end
     ack_expect.delete();
+    install_queue.delete();
     copy_queue.delete();
     core_queue.delete();
     forced_dat.delete();
@@ -2291,7 +2364,8 @@ module bb_mshr_file_tb #(
     check("reset op valid", "after reset", 128'(op_valid), 128'(0));
     check("reset REQ valid", "after reset", 128'(req_valid), 128'(0));
     check("reset ACK valid", "after reset", 128'(ack_valid), 128'(0));
-    check("reset bank write valid", "after reset", 128'(arr_wr_valid), 128'(0));
+    check("reset install push valid", "after reset", 128'(inst_valid), 128'(0));
+    check("reset rsp pending", "after reset", 128'(rsp_pending), 128'(0));
     @(negedge clk);
   endtask
 
