@@ -325,6 +325,72 @@ module bb_arrays
 
   assign arr_lsu_snp_burst_busy_o = snp_active_q;
 
+  // Victim copy reader
+
+  logic      copy_active_q;
+  set_t      copy_set_q;
+  way_t      copy_way_q;
+  dword_t    copy_dword_q;
+  logic      copy_rd_grant;
+  logic      copy_rd_last;
+  logic      copy_accept;
+  bank_row_t copy_rd_row;
+  logic      copy_beat_valid_q;
+  way_t      copy_beat_way_q;
+  dword_t    copy_beat_dword_q;
+
+  assign copy_rd_row  = {copy_set_q, copy_dword_q};
+  assign copy_rd_last = copy_dword_q == LAST_DWORD;
+
+  // Take a copy only while idle
+  assign arr_vb_copy_ready_o = !copy_active_q;
+  assign copy_accept = vb_arr_copy_valid_i && !copy_active_q;
+
+  // Advance on every granted read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_active_q <= 1'b0;
+      copy_dword_q  <= '0;
+    end else if (copy_accept) begin
+      copy_active_q <= 1'b1;
+      copy_dword_q  <= '0;
+    end else if (copy_rd_grant) begin
+      copy_active_q <= !copy_rd_last;
+      copy_dword_q  <= copy_dword_q + dword_t'(1);
+    end
+  end
+
+  // Capture the line on accept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_set_q <= '0;
+      copy_way_q <= '0;
+    end else if (copy_accept) begin
+      copy_set_q <= vb_arr_copy_i.set;
+      copy_way_q <= vb_arr_copy_i.way;
+    end
+  end
+
+  // Mark the beat read this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_beat_valid_q <= 1'b0;
+    end else begin
+      copy_beat_valid_q <= copy_rd_grant;
+    end
+  end
+
+  // Keep the bank and dword of the beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_beat_way_q   <= '0;
+      copy_beat_dword_q <= '0;
+    end else if (copy_rd_grant) begin
+      copy_beat_way_q   <= copy_way_q;
+      copy_beat_dword_q <= copy_dword_q;
+    end
+  end
+
   // Install write queue
 
   localparam int unsigned INSTALL_COUNT_W = INSTALL_SLOT_W + 1;
@@ -396,72 +462,6 @@ module bb_arrays
 
   assign arr_mshr_inst_done_valid_o = install_done_valid_q;
   assign arr_mshr_inst_done_o       = install_done_q;
-
-  // Victim copy reader
-
-  logic      copy_active_q;
-  set_t      copy_set_q;
-  way_t      copy_way_q;
-  dword_t    copy_dword_q;
-  logic      copy_rd_grant;
-  logic      copy_rd_last;
-  logic      copy_accept;
-  bank_row_t copy_rd_row;
-  logic      copy_beat_valid_q;
-  way_t      copy_beat_way_q;
-  dword_t    copy_beat_dword_q;
-
-  assign copy_rd_row  = {copy_set_q, copy_dword_q};
-  assign copy_rd_last = copy_dword_q == LAST_DWORD;
-
-  // Take a copy only while idle
-  assign arr_vb_copy_ready_o = !copy_active_q;
-  assign copy_accept = vb_arr_copy_valid_i && !copy_active_q;
-
-  // Advance on every granted read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_active_q <= 1'b0;
-      copy_dword_q  <= '0;
-    end else if (copy_accept) begin
-      copy_active_q <= 1'b1;
-      copy_dword_q  <= '0;
-    end else if (copy_rd_grant) begin
-      copy_active_q <= !copy_rd_last;
-      copy_dword_q  <= copy_dword_q + dword_t'(1);
-    end
-  end
-
-  // Capture the line on accept
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_set_q <= '0;
-      copy_way_q <= '0;
-    end else if (copy_accept) begin
-      copy_set_q <= vb_arr_copy_i.set;
-      copy_way_q <= vb_arr_copy_i.way;
-    end
-  end
-
-  // Mark the beat read this cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_beat_valid_q <= 1'b0;
-    end else begin
-      copy_beat_valid_q <= copy_rd_grant;
-    end
-  end
-
-  // Keep the bank and dword of the beat
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_beat_way_q   <= '0;
-      copy_beat_dword_q <= '0;
-    end else if (copy_rd_grant) begin
-      copy_beat_way_q   <= copy_way_q;
-      copy_beat_dword_q <= copy_dword_q;
-    end
-  end
 
   // Bank arbitration
 
