@@ -189,6 +189,11 @@ module bb_victim_buffer_checker
   a_one_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_active_q |-> !vb_arr_copy_valid_o);
 
+  a_copy_ready_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arr_vb_copy_ready_i |-> !copy_active_q
+      || (arr_vb_beat_valid_i && (arr_vb_beat_i.beat == dword_t'(DWORDS - 1))));
+
   a_beat_in_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arr_vb_beat_valid_i |-> copy_active_q);
 

@@ -315,6 +315,8 @@ module bb_mshr_file_tb #(
   bit             install_done_next;
   install_done_t  install_done_beat;
   int             install_queue_before;
+  int             install_stall;
+  int             seen_queue_full;
   tag_t           array_tag       [SETS][WAYS];
   moesi_e         array_state     [SETS][WAYS];
   bit             id_busy         [CORE_IDS];
@@ -1844,7 +1846,17 @@ module bb_mshr_file_tb #(
 
   function automatic void write_install_queue();
     install_queue_before = install_queue.size();
-    install_write        = install_queue.size() != 0 && percent(arr_ready_pct);
+    if (install_queue_before >= INSTALL_SLOTS) begin
+      seen_queue_full++;
+    end
+
+    // Stall the bank now and then for a few cycles, so that the queue fills up
+    if (install_stall > 0) begin
+      install_stall--;
+    end else if (arr_ready_pct < 100 && percent(2)) begin
+      install_stall = $urandom_range(12, 1);
+    end
+    install_write = install_queue.size() != 0 && install_stall == 0 && percent(arr_ready_pct);
     install_done_next    = install_write;
     if (install_write) begin
       install_write_beat     = install_queue.pop_front();
@@ -2315,6 +2327,7 @@ module bb_mshr_file_tb #(
     ack_ready    = 1'b0;
     install_write     = 1'b0;
     install_done_next = 1'b0;
+    install_stall     = 0;
     rsp_ready    = 1'b0;
     lookup_line  = '0;
     @(negedge clk);
@@ -2728,6 +2741,7 @@ module bb_mshr_file_tb #(
              seen_shared_upgrades, seen_lost, seen_error_fills, seen_held_acks, seen_retries);
     $display("  dirty victims %0d overlays %0d full cycles %0d fill flits %0d fill_flit pulses %0d",
              seen_dirty, seen_overlays, full_cycles_seen, fill_flits_sent, fill_flit_pulses);
+    $display("  cycles with a full install write queue %0d", seen_queue_full);
   endtask
 
   initial begin
