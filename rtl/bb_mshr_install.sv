@@ -43,6 +43,7 @@ module bb_mshr_install
   dword_t      read_beat_q;
   logic        start;
   mshr_id_t    start_id;
+  mshr_id_t    read_id;
   logic        read_fire;
   logic        read_last;
   queue_free_t queue_free_q;
@@ -69,6 +70,7 @@ module bb_mshr_install
   // Read one beat per cycle while the queue has a free entry
   // Every term is a flop, and a late answer takes port B first. A line starts in the cycle of
   // the last read of the line before it, or in an idle cycle, and is read from the next cycle.
+  assign read_id   = read_id_q;
   assign read_fire = read_active_q && (queue_free_q != '0) && !answer_read_i;
   assign read_last = read_beat_q == LAST_DWORD;
   assign start     = (!read_active_q || (read_fire && read_last)) && (entry_ready_i != '0);
@@ -120,10 +122,10 @@ module bb_mshr_install
       overlay_data_q <= '0;
       overlay_strb_q <= '0;
     end else if (read_fire) begin
-      write_id_q     <= read_id_q;
+      write_id_q     <= read_id;
       write_beat_q   <= read_beat_q;
-      write_set_q    <= entry_set_i[read_id_q];
-      write_way_q    <= entry_way_i[read_id_q];
+      write_set_q    <= entry_set_i[read_id];
+      write_way_q    <= entry_way_i[read_id];
       overlay_data_q <= overlay_data_i;
       overlay_strb_q <= overlay_strb_i;
     end
@@ -141,10 +143,10 @@ module bb_mshr_install
     end
   end
 
-  assign read_id_o    = read_id_q;
+  assign read_id_o    = read_id;
   assign read_beat_o  = read_beat_q;
   assign portb_read_o = read_fire;
-  assign portb_row_o  = {read_id_q, read_beat_q};
+  assign portb_row_o  = {read_id, read_beat_q};
 
   // Overlay the older stores on the line data
   // Port B data arrives late in the cycle, so only a byte mux sits between it and the queue.
