@@ -78,8 +78,7 @@ module bb_lsu
     input  logic          mshr_lsu_rsp_valid_i,
     input  core_rsp_t     mshr_lsu_rsp_i,
     output logic          lsu_mshr_rsp_ready_o,
-    // Reads low where the instance leaves it open
-    input  logic          mshr_lsu_rsp_pending_i = 1'b0,
+    input  logic          mshr_lsu_rsp_pending_i,
     input  logic          mshr_lsu_core_busy_i,
     input  logic          mshr_lsu_empty_i,
     output logic          lsu_mshr_sc_done_s2_o,
