@@ -39,7 +39,7 @@ A line is stuck at 0 or 1 only when no other fault applies to it. Among the othe
 | kind, test, build, seed | The test that must kill the mutant, as in `dv/tests/list` |
 | status | `open`, `equivalent` with the eqy or mcy run that proves it, or `waived:` with a reason |
 
-A row is removed only when its mutant does not build or its line is gone. When edits above a line have moved it, `run.sh` applies the row to the nearest line with the same text. At most two rows can be waived.
+A row is removed only when its mutant does not build or its line is gone. When edits above a line have moved it, `run.sh` applies the row to the nearest line with the same text. When a module is split and the line moves unchanged into a new file, the row's file and line columns are updated to follow it. At most two rows can be waived.
 
 ## Running mutants
 
