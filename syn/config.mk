@@ -48,5 +48,7 @@ export PLACE_DENSITY     ?= 0.60
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8
 
 # Timing repair
+# Hold is repaired to 0.2 ns above zero because the repair runs on estimated parasitics, which
+# differ from the routed ones most on the short paths that decide hold.
 export HOLD_SLACK_MARGIN  = 0.2
 export TNS_END_PERCENT    = 100

@@ -16,3 +16,6 @@ set_input_delay -clock clk_i -min $io_delay_min $data_inputs
 # Outputs
 set_output_delay -clock clk_i -max $io_delay_max [all_outputs]
 set_output_delay -clock clk_i -min $io_delay_min [all_outputs]
+
+# No timing exceptions. The synchronized reset is timed by recovery and removal checks at every
+# stage, so its net shows up unbuffered, and failing, in the figures before clock tree synthesis.

@@ -50,9 +50,13 @@ The ports, messages, registers and rules that you need to integrate or verify th
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file |
 | `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
-| `make synth`, `make pnr` | synthesis with timing at both corners, and the layout flow, on IHP SG13G2 (outside CI) |
+| `make synth` | synthesis on IHP SG13G2 and the flow's own post-synthesis timing, then the cell count, area and worst setup and hold slack read from the flow's reports (outside CI) |
+| `make pnr` | the layout flow from floorplan to routing, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack (outside CI) |
+| `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package) and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
+
+`make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The flow reports the worst setup and hold path over both corners together with the corner it is at, so the reader prints one figure per check and names its corner.
 
 ## Measured results
 
