@@ -29,8 +29,9 @@ proc read_file {name text_var} {
   return 1
 }
 
-# Cut the section titled "<stage> <title>" out of a report_metrics report
-proc section {text name title} {
+# Cut the section titled "<stage> <title>" out of a report_metrics report, false when it is missing
+proc section {text name title lines_var} {
+  upvar $lines_var lines
   set lines {}
   set inside 0
   foreach line [split $text "\n"] {
@@ -47,7 +48,7 @@ proc section {text name title} {
   if {!$inside} {
     fail "$name has no section \"$title\""
   }
-  return $lines
+  return $inside
 }
 
 # Find the worst slack of a report_checks section and the corner it is at
@@ -55,7 +56,10 @@ proc worst_slack {text name title} {
   set worst ""
   set corner ""
   set path_corner ""
-  foreach line [section $text $name $title] {
+  if {![section $text $name $title lines]} {
+    return {}
+  }
+  foreach line $lines {
     if {[string match "*Corner:*" $line]} {
       if {![regexp {^Corner: (\S+)$} $line -> path_corner]} {
         fail "$name: cannot parse \"$line\""

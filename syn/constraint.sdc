@@ -17,5 +17,6 @@ set_input_delay -clock clk_i -min $io_delay_min $data_inputs
 set_output_delay -clock clk_i -max $io_delay_max [all_outputs]
 set_output_delay -clock clk_i -min $io_delay_min [all_outputs]
 
-# No timing exceptions. The synchronized reset is timed by recovery and removal checks at every
-# stage, so its net shows up unbuffered, and failing, in the figures before clock tree synthesis.
+# No timing exceptions. The synchronized reset is timed by its recovery and removal checks at every
+# stage, so the figures before placement, where its net of about 4,000 loads is still unbuffered,
+# show it as the worst setup path.
