@@ -56,7 +56,7 @@ The ports, messages, registers and rules that you need to integrate or verify th
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
 
-`make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The flow reports the worst setup and hold path over both corners together with the corner it is at, so the reader prints one figure per check and names its corner.
+`make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The Verilator build of the netlist takes 14 to 18 minutes with `JOBS=2` on a loaded machine. The flow's timing reports give the worst setup and hold path over both corners and name the corner it is at, so `make synth` and `make pnr` print one slack per check with its corner.
 
 ## Measured results
 
