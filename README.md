@@ -72,7 +72,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
 | pipeline model, two accesses per run | no error | no error, 192,374 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states | `make model-full` |
-| cells and area after synthesis, macros included | reported | 157,453 cells, 3.61 mm² (86,574 of them `sg13g2_buf_1` buffers, which global placement removes, so 70,879 cells are placed before port buffers, tie cells and tap cells are added) | `make synth` |
+| cells and area after synthesis, macros included | reported | 157,453 cells, 3.61 mm² (86,574 of them are `sg13g2_buf_1` buffers, which global placement removes, leaving 70,879 cells) | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 201 checks passed, reset check 44 passed and 0 failed | `make gates` |
 | worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −5.90 ns (an earlier run of the flow gave −5.54 ns) | the flow's report after placement in `make pnr` |
 | worst hold slack after placement, before clock tree and hold repair | at least 0 ns | −0.22 ns | as above |
