@@ -57,7 +57,7 @@ echo "gates: running smoke, seed $smoke_seed, log in $build_dir/smoke.log"
 timeout 30m "$build_dir/smoke/sim" +test=smoke +seed=$smoke_seed +verilator+seed+$smoke_seed \
   +verilator+rand+reset+2 >"$build_dir/smoke.log" 2>&1
 status=$?
-if ((status != 0)) || ! grep -q "^.*[0-9]* passed, 0 failed" "$build_dir/smoke.log"; then
+if ((status != 0)) || ! grep -q "^[1-9][0-9]* passed, 0 failed$" "$build_dir/smoke.log"; then
   tail -20 "$build_dir/smoke.log"
   fail "smoke test failed (exit status $status)"
 fi
@@ -75,7 +75,7 @@ timeout 60m iverilog -g2012 -gno-specify -o "$build_dir/reset.vvp" -s bb_l1d_res
 echo "gates: running the reset check, log in $build_dir/reset.log"
 timeout 30m vvp -n "$build_dir/reset.vvp" 2>&1 | tee "$build_dir/reset.log" | grep "^reset check\|passed,"
 status=$?
-if ((status != 0)) || ! grep -q "^[0-9]* passed, 0 failed" "$build_dir/reset.log"; then
+if ((status != 0)) || ! grep -q "^[1-9][0-9]* passed, 0 failed$" "$build_dir/reset.log"; then
   fail "reset check failed (exit status $status)"
 fi
 
