@@ -50,9 +50,13 @@ The ports, messages, registers and rules that you need to integrate or verify th
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file |
 | `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
-| `make synth`, `make pnr` | synthesis with timing at both corners, and the layout flow, on IHP SG13G2 (outside CI) |
+| `make synth` | synthesis on IHP SG13G2 and the flow's own post-synthesis timing, then the cell count, area and worst setup and hold slack read from the flow's reports (outside CI) |
+| `make pnr` | the layout flow from floorplan to routing, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack (outside CI) |
+| `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package) and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
+
+`make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The Verilator build of the netlist takes 14 to 18 minutes with `JOBS=2` on a loaded machine. The flow's timing reports give the worst setup and hold path over both corners and name the corner it is at, so `make synth` and `make pnr` print one slack per check with its corner.
 
 ## Measured results
 
@@ -68,8 +72,9 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
 | pipeline model, two accesses per run | no error | no error, 192,374 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states | `make model-full` |
-| cells and area after synthesis, macros included | reported | 159,561 cells, 3.62 mm² | `make synth` |
-| worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −5.90 ns (an earlier run of the flow gave −5.54 ns) | `make synth`, then the flow's floorplan and place steps |
+| cells and area after synthesis, macros included | reported | 157,453 cells, 3.61 mm² (86,574 of them are `sg13g2_buf_1` buffers, which global placement removes, leaving 70,879 cells) | `make synth` |
+| synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 201 checks passed, reset check 44 passed and 0 failed | `make gates` |
+| worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −5.90 ns (an earlier run of the flow gave −5.54 ns) | the flow's report after placement in `make pnr` |
 | worst hold slack after placement, before clock tree and hold repair | at least 0 ns | −0.22 ns | as above |
 
 ## Known issues
