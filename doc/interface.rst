@@ -275,6 +275,7 @@ The cache is correct only with a home that meets all of the following.
 * It snoops with SnpShared for a ReadShared and with SnpInvalid for a ReadUnique, an Upgrade or an AtomicUncached, and it waits for every response before it answers the requester.
 * It records no copy for this cache after an error fill.
 * It never blocks SNP or SRSP behind REQ, never snoops a detached cache, and on Attach forgets every line and transaction of this cache.
+* It sends no snoop to this cache after it has received Detach. A snoop that it sent before can cross the Detach, and the cache still answers it, with Invalid because a detaching cache holds no line, so the home must take that response.
 * For an AtomicUncached it snoops every holder including this cache with SnpInvalid, performs the operation on memory and returns the old dword in AtomicData. No ACK follows.
 
 The home's directory must follow these rules, which the protocol model checks.

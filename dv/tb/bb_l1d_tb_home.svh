@@ -95,6 +95,7 @@ class home_node;
   longint unsigned     fill_flit_cycles[$];
   bit                  record_fills;
   bit                  snoop_detached_allowed;
+  int unsigned         snoops_across_detach;
   int unsigned         fill_flits_sent;
 
   // Directed-test hooks
@@ -200,6 +201,7 @@ class home_node;
     dat_queue.delete();
     writeback_active = 1'b0;
     srsp_active = 1'b0;
+    snoops_across_detach = 0;
     forget_core();
   endfunction
 
@@ -430,6 +432,8 @@ class home_node;
     for (int id = 0; id < 12; id++)
       tb_log::check(!txn_open[id], $sformatf("Detach while txn %0d of the cache is open", id));
     tb_log::check(core_grants.size() == 0, "Detach while a grant waits for its ACK");
+    // Snoops already sent cross the Detach and are still answered
+    snoops_across_detach = snp_out.size();
     forget_core();
     core_attached = 1'b0;
     ack = new();
@@ -453,6 +457,12 @@ class home_node;
     srsp_data[flit.beat*64+:64] = flit.data;
     if (!flit.last) return;
     srsp_active = 1'b0;
+    if (snp_out.size() == 0 && snoops_across_detach != 0) begin
+      snoops_across_detach--;
+      tb_log::check(srsp_msg == SRSP_INVALID, $sformatf("SRSP %s for %h across the Detach, Invalid expected",
+                    srsp_msg.name(), flit.line));
+      return;
+    end
     if (snp_out.size() == 0) begin
       tb_log::fail($sformatf("SRSP %s for %h without a snoop", flit.msg.name(), flit.line));
       return;
