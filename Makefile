@@ -2,8 +2,18 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-JOBS ?= 4
+JOBS ?= $(shell nproc)
+export JOBS
 export TMPDIR := /tmp
+
+# Compiler cache of the Verilator builds, shared with the mutant copies under the build folder.
+# The model's objects use a precompiled header, which ccache caches only with these sloppiness
+# settings, and the headers are written just before each compile.
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 RTL_F := rtl/bb_l1d.f
 CHECKERS_F := rtl/bb_l1d_checkers.f

@@ -1,64 +1,111 @@
 #!/usr/bin/env bash
-# Build and run the unit and top-level tests listed in dv/tests/list
+# Unit and top-level test runner
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
 build_dir="${1:-build}"
-jobs="${JOBS:-4}"
+jobs="${JOBS:-$(nproc)}"
 list=dv/tests/list
-vflags=(--binary --timing --assert -Wall -Wno-fatal -j "$jobs" -O2 --timescale 1ns/1ps
-        --x-assign unique --x-initial unique -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM)
+out=$build_dir/test
+vflags=(--binary --timing --assert -Wall -Wno-fatal -O2 --timescale 1ns/1ps
+        --x-assign unique --x-initial unique -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+        --output-split 20000 --output-split-cfuncs 20000)
+
+# Compile the model at -O1 and its one-time code at -O0. The builds take far longer than the
+# runs, and -O1 both compiles faster and runs faster than Verilator's default -Os here.
+vflags+=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+
+# Share the jobs between builds of two jobs each
+build_jobs=$((jobs < 2 ? 1 : 2))
+build_parallel=$((jobs / build_jobs))
 
 passed=0
 failed=0
 known=0
 fixed=0
-declare -A built
 
-# Build one testbench binary; the name of the binary is printed
-build() {
-  local tag=$1 top=$2
-  shift 2
-  local dir="$build_dir/test/$tag"
-  if [[ -z "${built[$tag]:-}" ]]; then
-    echo "test: building $tag"
-    mkdir -p "$dir"
-    if ! verilator "${vflags[@]}" --top-module "$top" --Mdir "$dir" -o sim "$@" \
-        >"$dir/build.log" 2>&1; then
-      echo "test: build of $tag failed, see $dir/build.log"
-      tail -20 "$dir/build.log"
-      built[$tag]=failed
-      return 1
-    fi
-    built[$tag]=ok
-  fi
-  [[ "${built[$tag]}" == ok ]]
-}
-
-# Run the list
+# Read the list
+names=()
+configs=()
+seeds=()
+flags=()
+tags=()
+tag_order=()
+declare -A build_args
 while read -r kind name config seed flag; do
   [[ -z "$kind" || "$kind" == \#* ]] && continue
-  log="$build_dir/test/$name.$config.$seed.log"
-  mkdir -p "$build_dir/test"
   if [[ "$kind" == unit ]]; then
-    params=()
-    [[ "$config" == *=* ]] && params=(-G"$config")
-    build "unit_${name}_$config" "$name" -f "dv/unit/$name.f" "${params[@]}" && \
-      "$build_dir/test/unit_${name}_$config/sim" +seed="$seed" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 >"$log" 2>&1
+    tag="unit_${name}_$config"
+    args="--top-module $name -f dv/unit/$name.f"
+    [[ "$config" == *=* ]] && args+=" -G$config"
   else
+    tag="top_$config"
+    args="--top-module bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f"
     case "$config" in
-      default) params=() ;;
-      noamo) params=(-GAMO_EN=0) ;;
-      nofilter) params=(-GSNOOP_FILTER_EN=0) ;;
-      *) echo "test: unknown build $config"; params=(--unknown-build) ;;
+      default) ;;
+      noamo) args+=" -GAMO_EN=0" ;;
+      nofilter) args+=" -GSNOOP_FILTER_EN=0" ;;
+      *) echo "test: unknown build $config"; args+=" --unknown-build" ;;
     esac
-    build "top_$config" bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f \
-        "${params[@]}" && \
-      "$build_dir/test/top_$config/sim" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 >"$log" 2>&1
+  fi
+  [[ -n "${build_args[$tag]:-}" ]] || tag_order+=("$tag")
+  build_args[$tag]=$args
+  names+=("$name")
+  configs+=("$config")
+  seeds+=("$seed")
+  flags+=("${flag:-}")
+  tags+=("$tag")
+done <"$list"
+count=${#names[@]}
+mkdir -p "$out"
+
+# Build one testbench and record ok or failed
+build() {
+  local tag=$1 dir=$out/$1 result=failed
+  mkdir -p "$dir"
+  # shellcheck disable=SC2086
+  verilator "${vflags[@]}" -j "$build_jobs" --Mdir "$dir" -o sim ${build_args[$tag]} \
+    >"$dir/build.log" 2>&1 && result=ok
+  echo "$result" >"$dir/build.result"
+}
+
+# Build every testbench, side by side
+echo "test: building ${#tag_order[@]} testbenches, $build_parallel at a time with -j $build_jobs"
+for tag in "${tag_order[@]}"; do
+  rm -f "$out/$tag/build.result"
+  echo "test: building $tag"
+  build "$tag" &
+  while (($(jobs -rp | wc -l) >= build_parallel)); do wait -n; done
+done
+wait
+declare -A built
+for tag in "${tag_order[@]}"; do
+  built[$tag]=$(cat "$out/$tag/build.result" 2>/dev/null || echo failed)
+  if [[ "${built[$tag]}" != ok ]]; then
+    echo "test: build of $tag failed, see $out/$tag/build.log"
+    tail -20 "$out/$tag/build.log"
+  fi
+done
+
+# Run one test and record its exit status
+run() {
+  local i=$1 log=$2 status
+  if [[ "${tags[i]}" == unit_* ]]; then
+    "$out/${tags[i]}/sim" +seed="${seeds[i]}" +verilator+seed+"${seeds[i]}" \
+      +verilator+rand+reset+2 >"$log" 2>&1
+  else
+    "$out/${tags[i]}/sim" +test="${names[i]}" +seed="${seeds[i]}" +verilator+seed+"${seeds[i]}" \
+      +verilator+rand+reset+2 >"$log" 2>&1
   fi
   status=$?
+  echo "$status" >"$log.status.tmp" && mv "$log.status.tmp" "$log.status"
+}
+
+# Report one test
+report() {
+  local i=$1 name=${names[$1]} config=${configs[$1]} seed=${seeds[$1]} flag=${flags[$1]}
+  local log="$out/$name.$config.$seed.log" status
+  status=$(cat "$log.status" 2>/dev/null || echo 1)
   if ((status == 0)) && grep -q "^.*[0-9]* passed, 0 failed" "$log"; then
     if [[ "$flag" == known ]]; then
       echo "test: $name ($config, seed $seed) passes but is listed as a known failure"
@@ -75,7 +122,39 @@ while read -r kind name config seed flag; do
     tail -5 "$log"
     ((failed++))
   fi
-done <"$list"
+}
+
+# Report the finished tests in list order
+next=0
+report_ready() {
+  while ((next < count)) && [[ -e "$out/${names[next]}.${configs[next]}.${seeds[next]}.log.status" ]]; do
+    report "$next"
+    ((next++))
+  done
+}
+
+# Run the list, side by side
+echo "test: running $count tests, $jobs at a time"
+for ((i = 0; i < count; i++)); do
+  log="$out/${names[i]}.${configs[i]}.${seeds[i]}.log"
+  rm -f "$log.status"
+done
+for ((i = 0; i < count; i++)); do
+  log="$out/${names[i]}.${configs[i]}.${seeds[i]}.log"
+  if [[ "${built[${tags[i]}]}" != ok ]]; then
+    echo "build of ${tags[i]} failed" >"$log"
+    echo 1 >"$log.status"
+  else
+    run "$i" "$log" &
+  fi
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n
+    report_ready
+  done
+  report_ready
+done
+wait
+report_ready
 
 echo "test: $known known failures, $fixed known failures now passing"
 echo "$passed passed, $failed failed"

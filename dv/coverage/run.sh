@@ -4,11 +4,14 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 out="${1:-build/coverage}"
-jobs="${COVERAGE_JOBS:-3}"
+jobs="${COVERAGE_JOBS:-${JOBS:-$(nproc)}}"
 list=dv/tests/list
-vflags=(--binary --timing --assert -Wall -Wno-fatal -j "$jobs" -O2 --timescale 1ns/1ps
+vflags=(--binary --timing --assert -Wall -Wno-fatal -O2 --timescale 1ns/1ps
         --x-assign unique --x-initial unique -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+        --output-split 20000 --output-split-cfuncs 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
         --coverage-line --coverage-user)
+build_jobs=$((jobs < 2 ? 1 : 2))
+build_parallel=$((jobs / build_jobs))
 
 fail() {
   echo "coverage: $*"
@@ -57,12 +60,26 @@ while read -r kind name config seed flag; do
     >>"$out/jobs"
 done <"$list"
 
-# Build every testbench once
-for tag in $(printf '%s\n' "${!build_args[@]}" | sort); do
-  echo "coverage: building $tag"
+# Build one testbench and record ok or failed
+build() {
+  local tag=$1 result=failed
   # shellcheck disable=SC2086
-  if ! verilator "${vflags[@]}" ${build_args[$tag]} --Mdir "$out/obj/$tag" -o sim \
-      >"$out/obj/$tag.log" 2>&1; then
+  verilator "${vflags[@]}" -j "$build_jobs" ${build_args[$tag]} --Mdir "$out/obj/$tag" -o sim \
+    >"$out/obj/$tag.log" 2>&1 && result=ok
+  echo "$result" >"$out/obj/$tag.result"
+}
+
+# Build every testbench once, side by side
+tags=$(printf '%s\n' "${!build_args[@]}" | sort)
+for tag in $tags; do
+  rm -f "$out/obj/$tag.result"
+  echo "coverage: building $tag"
+  build "$tag" &
+  while (($(jobs -rp | wc -l) >= build_parallel)); do wait -n; done
+done
+wait
+for tag in $tags; do
+  if [[ "$(cat "$out/obj/$tag.result" 2>/dev/null)" != ok ]]; then
     tail -20 "$out/obj/$tag.log"
     fail "build of $tag failed, see $out/obj/$tag.log"
   fi
@@ -87,7 +104,7 @@ run_one() {
 }
 export -f run_one
 
-# Run the list, three simulations at a time
+# Run the list, side by side
 total=$(wc -l <"$out/jobs")
 echo "coverage: running $total tests, $jobs at a time"
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$out" <"$out/jobs"

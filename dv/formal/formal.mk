@@ -1,6 +1,6 @@
 # Formal proofs
 
-FORMAL_JOBS ?= 3
+FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: formal
 

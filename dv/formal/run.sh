@@ -4,7 +4,7 @@
 set -u
 
 build=${1:-build/formal}
-jobs=${FORMAL_JOBS:-3}
+jobs=${FORMAL_JOBS:-${JOBS:-$(nproc)}}
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 

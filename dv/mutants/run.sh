@@ -6,8 +6,9 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 table=dv/mutants/mutants.tsv
 work=build/mutants
-parallel=${MUTANT_PARALLEL:-3}
+total=${JOBS:-$(nproc)}
 jobs=${MUTANT_JOBS:-2}
+parallel=${MUTANT_PARALLEL:-$((total > jobs ? total / jobs : 1))}
 limit=${MUTANT_TIMEOUT:-1200}
 max_waived=2
 
@@ -142,9 +143,10 @@ run_mutant() {
 
 mkdir -p "$work"
 
-# Check that each test passes without a mutant
+# Check that each test passes without a mutant, all in one copy
 declare -A baseline
 echo "mutants: running each test once without a mutant"
+base_list=()
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r _ _ _ _ _ _ _ _ kind test build seed _ <<<"$row"
   key="$kind $test $build $seed"
@@ -154,22 +156,18 @@ for row in "${rows[@]}"; do
     echo "mutants: $test $build is not in dv/tests/list, its mutants are not run"
     continue
   fi
-  baseline[$key]=running
+  baseline[$key]=fail
+  base_list+=("$key")
 done
-pids=()
-for key in "${!baseline[@]}"; do
-  [[ "${baseline[$key]}" == running ]] || continue
-  dir=$work/base/${key// /_}
-  echo "mutants: starting $key without a mutant"
-  (make_copy "$dir" "$key" && run_copy "$dir" >"$dir/result") &
-  pids+=($!)
-  while (($(jobs -rp | wc -l) >= parallel)); do wait -n; done
-done
-wait
-for key in "${!baseline[@]}"; do
-  [[ "${baseline[$key]}" == running ]] || continue
-  dir=$work/base/${key// /_}
-  baseline[$key]=$(cat "$dir/result" 2>/dev/null || echo error)
+if ((${#base_list[@]})); then
+  echo "mutants: running ${#base_list[@]} tests in $work/base"
+  make_copy "$work/base" "$(printf '%s\n' "${base_list[@]}")"
+  (cd "$work/base" && JOBS=$total timeout --kill-after=30 "$limit" \
+    bash dv/run_tests.sh build) >"$work/base/run.log" 2>&1
+fi
+for key in "${base_list[@]}"; do
+  read -r _ test build seed <<<"$key"
+  grep -qxF "test: $test ($build, seed $seed) passed" "$work/base/run.log" && baseline[$key]=pass
   echo "mutants: $key without a mutant: ${baseline[$key]}"
 done
 

@@ -42,7 +42,7 @@ The ports, messages, registers and rules that you need to integrate or verify th
 
 | Command | What it does |
 |---|---|
-| `.ci/run` | the CI entry point: checks the tools, then runs `make lint`, `make elab`, `make test`, `make coverage` and `make mutants` |
+| `.ci/run` | the CI entry point: installs what is missing from Debian (make, g++, python3, ccache), checks the tools, then runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants` |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the default, `AMO_EN=0` and `SNOOP_FILTER_EN=0` builds |
 | `make elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | the unit and top-level tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values |
@@ -53,6 +53,8 @@ The ports, messages, registers and rules that you need to integrate or verify th
 | `make synth`, `make pnr` | synthesis with timing at both corners, and the layout flow, on IHP SG13G2 (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package) and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
+
+Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
 
 ## Measured results
 

@@ -49,7 +49,9 @@ dv/mutants/run.sh bb_fabric_port   # the rows of one or more units
 dv/mutants/run.sh --all            # every row
 ```
 
-Each test is first run without a mutant. Then each mutant is applied to its own copy, its test is written as a one-line `dv/tests/list`, and `dv/run_tests.sh` builds and runs it. A row whose test is not in `dv/tests/list` is not run. The script runs three mutants at a time with `-j 2` each and stops a mutant after 1200 s. You can change these with `MUTANT_PARALLEL`, `MUTANT_JOBS` and `MUTANT_TIMEOUT`.
+The tests are first run once without a mutant, all together in one copy under `build/mutants/base`. Then each mutant is applied to its own copy, its test is written as a one-line `dv/tests/list`, and `dv/run_tests.sh` builds and runs it. A row whose test is not in `dv/tests/list` is not run. Each copy builds with `-j 2`, and the script runs as many copies side by side as fit in `JOBS`, which defaults to the number of cores (four on 8 cores, one on 2 cores). A copy is stopped after 1200 s. You can change these with `MUTANT_JOBS`, `MUTANT_PARALLEL` and `MUTANT_TIMEOUT`.
+
+When you run the mutants through `make mutants`, the copies compile through ccache with the cache in `build/ccache`. The copy without a mutant then reuses the objects of `make test`. A mutant still recompiles its whole testbench, because Verilator flattens the design into one class whose member layout changes with any edit, so only the Verilator runtime library is found in the cache.
 
 | Result | Meaning |
 |---|---|
