@@ -42,9 +42,11 @@ prove() {
 export -f prove
 export build here
 
-# Run the proofs, a few at a time
+# Run the proofs side by side, the longest time-outs first
 rm -f "$build"/*.result
-ls "$here"/*.sby | xargs -P "$jobs" -I{} bash -c 'prove {}'
+for sby in "$here"/*.sby; do
+  echo "$(awk '$1 == "timeout" {print $2}' "$sby") $sby"
+done | sort -k1,1nr -k2 | cut -d' ' -f2 | xargs -P "$jobs" -I{} bash -c 'prove {}'
 
 # Summarize, counting an undecided proof as a failure
 echo "formal: summary"
