@@ -31,6 +31,9 @@ class home_line;
   bit              held;
   home_txn         queue[$];
   longint unsigned core_victim_until;
+  bit              core_victim_dirty;
+  bit              core_victim_unseen;
+  bit [511:0]      core_victim_data;
 
   function new();
     owner = -1;
@@ -212,6 +215,8 @@ class home_node;
       home_line entry;
       entry = lines[keys[i]];
       remove_holder(entry, AGENT_CORE);
+      entry.core_victim_dirty = 1'b0;
+      entry.core_victim_unseen = 1'b0;
       kept.delete();
       foreach (entry.queue[j]) if (entry.queue[j].requester != AGENT_CORE) kept.push_back(entry.queue[j]);
       entry.queue = kept;
@@ -326,6 +331,13 @@ class home_node;
                   "%s address %h is not a line address", flit.msg.name(), flit.addr));
     tb_log::check(!atomic || !cfg.amo_en, "AtomicUncached from a build with AMO execution");
     if (flit.txn < 8) txn_open[flit.txn] = 1'b1;
+
+    // A miss or Upgrade waits for the EvictAck of its line, so no victim entry remains
+    if (!atomic) begin
+      get_line(flit.addr[39:6]).core_victim_dirty = 1'b0;
+      get_line(flit.addr[39:6]).core_victim_unseen = 1'b0;
+    end
+
     transaction = new();
     transaction.requester = AGENT_CORE;
     transaction.kind = flit.msg;
@@ -361,7 +373,16 @@ class home_node;
     txn_open[header.txn] = 1'b1;
     if (dirty) core_writebacks[header.addr[39:6]]++;
     entry = get_line(header.addr[39:6]);
+
+    // Check a stale writeback against the data its entry already answered
+    if (dirty && entry.core_victim_unseen)
+      tb_log::check(data == entry.core_victim_data, $sformatf(
+                    "WriteBackDirty of %h differs from the InvalidData its victim entry answered",
+                    header.addr[39:6]));
     evict_common(AGENT_CORE, entry, header.addr[39:6], dirty, data);
+    entry.core_victim_dirty = dirty;
+    entry.core_victim_unseen = 1'b0;
+    entry.core_victim_data = data;
     entry.core_victim_until = now + cfg.evict_ack_latency + 64;
     ack = new();
     ack.flit = '0;
@@ -460,12 +481,13 @@ class home_node;
     snoop = snp_out.pop_front();
     core_responses[snoop.msg][srsp_msg]++;
     if (snoop.txn.probe) probe_response(snoop, srsp_msg, srsp_data, now);
-    else handle_response(AGENT_CORE, snoop.line, srsp_msg, srsp_data, snoop.txn, snoop.msg);
+    else handle_response(AGENT_CORE, snoop.line, srsp_msg, srsp_data, snoop.txn, snoop.msg,
+                         snoop.victim_window || get_line(snoop.line).core_victim_until >= now);
   endfunction
 
   // Apply one snoop response to the transaction that sent the snoop
   function void handle_response(int agent, bit [33:0] line, srsp_msg_e msg, bit [511:0] data,
-                                home_txn transaction, snp_msg_e sent);
+                                home_txn transaction, snp_msg_e sent, bit victim_window = 1'b0);
     home_line entry;
     string    what;
     entry = get_line(line);
@@ -482,16 +504,28 @@ class home_node;
     if (msg == SRSP_OWNED_DATA || msg == SRSP_SHARED)
       tb_log::check(sent == SNP_SHARED, $sformatf("%s answered %s", what, msg.name()));
     if (msg == SRSP_OWNED_DATA || msg == SRSP_INVALID_DATA) begin
-      if (agent == AGENT_CORE) begin
-        if (entry.owner == AGENT_CORE) coherence.owner_data(line, data, $sformatf("%s data", what));
-        else if (entry.sharer[AGENT_CORE])
+      if (agent == AGENT_CORE && entry.owner != AGENT_CORE) begin
+        if (entry.sharer[AGENT_CORE]) begin
           tb_log::fail($sformatf("%s: dirty data from a cache recorded as sharer", what));
-        else tb_log::check(data == read_memory(line), $sformatf(
-                           "%s: victim data differs from the writeback already received", what));
+        end else begin
+          victim_response(entry, what, msg, data, victim_window);
+          return;
+        end
+      end
+      if (agent == AGENT_CORE && entry.owner == AGENT_CORE) begin
+        coherence.owner_data(line, data, $sformatf("%s data", what));
+
+        // The line may sit in a dirty victim entry that keeps answering until its EvictAck
+        if (msg == SRSP_INVALID_DATA) begin
+          entry.core_victim_dirty = 1'b1;
+          entry.core_victim_unseen = 1'b1;
+          entry.core_victim_data = data;
+        end
       end
       transaction.data_valid = 1'b1;
       transaction.data = data;
     end
+    if (agent == AGENT_CORE && msg == SRSP_INVALID) entry.core_victim_unseen = 1'b0;
     case (msg)
       SRSP_OWNED_DATA: begin
         transaction.data_kept = entry.owner == agent;
@@ -516,6 +550,20 @@ class home_node;
     endcase
   endfunction
 
+  // Data from a cache that the directory does not record can only come from a dirty victim
+  // entry. It was handed over or written back before, so it is checked and then dropped.
+  function void victim_response(home_line entry, string what, srsp_msg_e msg, bit [511:0] data,
+                                bit victim_window);
+    tb_log::check(msg == SRSP_INVALID_DATA, $sformatf("%s, a line the cache does not hold, answered %s",
+                  what, msg.name()));
+    if (!entry.core_victim_dirty || !(entry.core_victim_unseen || victim_window)) begin
+      tb_log::fail($sformatf("%s, a line the cache does not hold, returned data", what));
+      return;
+    end
+    tb_log::check(data == entry.core_victim_data, $sformatf(
+                  "%s: victim data differs from the line's last data from the cache", what));
+  endfunction
+
   // A peer answers a snoop of a transaction that a reset of the cache has dropped
   function void aborted_response(home_line entry, bit [33:0] line, int agent, srsp_msg_e msg,
                                  bit [511:0] data);
@@ -533,12 +581,13 @@ class home_node;
                                longint unsigned now);
     home_line entry;
     entry = get_line(snoop.line);
-    if (msg == SRSP_INVALID_DATA)
-      tb_log::check(snoop.victim_window || entry.core_victim_until >= now, $sformatf(
-                    "%s of %h, a line the cache does not hold, returned data", snoop.msg.name(), snoop.line));
+    if (msg == SRSP_INVALID_DATA || msg == SRSP_OWNED_DATA)
+      victim_response(entry, $sformatf("%s of %h", snoop.msg.name(), snoop.line), msg, data,
+                      snoop.victim_window || entry.core_victim_until >= now);
     else
       tb_log::check(msg == SRSP_INVALID, $sformatf("%s of %h, a line the cache does not hold, answered %s",
                     snoop.msg.name(), snoop.line, msg.name()));
+    if (msg == SRSP_INVALID) entry.core_victim_unseen = 1'b0;
     if (entry.active == snoop.txn) release_line(entry, snoop.line);
   endfunction
 
@@ -837,6 +886,7 @@ class home_node;
 
   // Drive SNP, DAT and the credit returns for this cycle
   function void drive(longint unsigned now);
+    bit urgent;
     vif.home_link_up = link_up;
     vif.req_credit = req_return.pulse(now, cfg.hold_req_credits);
     vif.srsp_credit = srsp_return.pulse(now, 1'b0);
@@ -863,7 +913,10 @@ class home_node;
     // Send one DAT flit
     vif.dat_valid = 1'b0;
     vif.dat = '0;
-    if (dat_credits.available != 0 && dat_queue.size() != 0 && !rng.chance(cfg.dat_idle_percent)) begin
+    urgent = evict_ack_due(now);
+    if (urgent) dat_credits.update('1);
+    if (dat_credits.available != 0 && dat_queue.size() != 0 &&
+        (!rng.chance(cfg.dat_idle_percent) || urgent)) begin
       int pick;
       pick = pick_dat(now);
       if (pick >= 0) begin
@@ -876,6 +929,18 @@ class home_node;
         dat_sent(flit, now);
       end
     end
+  endfunction
+
+  // Stop the random DAT idle and the credit delay once the EvictAcks still queued need every
+  // cycle left before the nearest deadline. The delayed credits have already come back from the cache.
+  function bit evict_ack_due(longint unsigned now);
+    int unsigned waiting;
+    waiting = 0;
+    foreach (dat_queue[i]) if (dat_queue[i].evict_ack) waiting++;
+    foreach (dat_queue[i])
+      if (dat_queue[i].evict_ack && dat_queue[i].ready_at <= now && dat_queue[i].deadline < now + waiting + 2)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   function int pick_dat(longint unsigned now);
