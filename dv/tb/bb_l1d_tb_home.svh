@@ -331,13 +331,6 @@ class home_node;
                   "%s address %h is not a line address", flit.msg.name(), flit.addr));
     tb_log::check(!atomic || !cfg.amo_en, "AtomicUncached from a build with AMO execution");
     if (flit.txn < 8) txn_open[flit.txn] = 1'b1;
-
-    // A miss or Upgrade waits for the EvictAck of its line, so no victim entry remains
-    if (!atomic) begin
-      get_line(flit.addr[39:6]).core_victim_dirty = 1'b0;
-      get_line(flit.addr[39:6]).core_victim_unseen = 1'b0;
-    end
-
     transaction = new();
     transaction.requester = AGENT_CORE;
     transaction.kind = flit.msg;
@@ -515,7 +508,7 @@ class home_node;
       if (agent == AGENT_CORE && entry.owner == AGENT_CORE) begin
         coherence.owner_data(line, data, $sformatf("%s data", what));
 
-        // The line may sit in a dirty victim entry that keeps answering until its EvictAck
+        // Record the data that a dirty victim entry may answer with until its EvictAck
         if (msg == SRSP_INVALID_DATA) begin
           entry.core_victim_dirty = 1'b1;
           entry.core_victim_unseen = 1'b1;
@@ -550,8 +543,8 @@ class home_node;
     endcase
   endfunction
 
-  // Data from a cache that the directory does not record can only come from a dirty victim
-  // entry. It was handed over or written back before, so it is checked and then dropped.
+  // Check and drop data from a cache that the directory does not record. Such data can only come
+  // from a dirty victim entry, and the home has already taken it from the first snoop or the writeback.
   function void victim_response(home_line entry, string what, srsp_msg_e msg, bit [511:0] data,
                                 bit victim_window);
     tb_log::check(msg == SRSP_INVALID_DATA, $sformatf("%s, a line the cache does not hold, answered %s",
@@ -788,6 +781,14 @@ class home_node;
 
   // The request is answered, so its MSHR may be reused before the ACK
   function void core_granted(home_txn transaction, bit [33:0] line);
+    home_line entry;
+
+    // Drop the victim record of the line. A miss waits for the EvictAck of its line, and a
+    // snoop may have taken the line from the cache while its Upgrade waited here.
+    entry = get_line(line);
+    entry.core_victim_dirty = 1'b0;
+    entry.core_victim_unseen = 1'b0;
+
     txn_open[transaction.txn] = 1'b0;
     txn_grants[transaction.txn[2:0]]++;
     core_grants[line]++;
@@ -934,7 +935,7 @@ class home_node;
   // Stop the random DAT idle and the credit delay once the EvictAcks still queued need every
   // cycle left before the nearest deadline. The delayed credits have already come back from the cache.
   function bit evict_ack_due(longint unsigned now);
-    int unsigned waiting;
+    longint unsigned waiting;
     waiting = 0;
     foreach (dat_queue[i]) if (dat_queue[i].evict_ack) waiting++;
     foreach (dat_queue[i])
