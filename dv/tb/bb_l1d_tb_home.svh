@@ -437,14 +437,19 @@ class home_node;
   endfunction
 
   function void receive_detach(req_flit_t flit, longint unsigned now);
-    dat_entry ack;
+    dat_entry     ack;
+    snoop_to_core answering[$];
     tb_log::check(flit.txn == TXN_PWR, $sformatf("Detach with txn %0d", flit.txn));
     tb_log::check(core_attached, "Detach from a detached cache");
     tb_log::check(!core_holds_any(), "Detach while the directory still records lines of the cache");
     for (int id = 0; id < 12; id++)
       tb_log::check(!txn_open[id], $sformatf("Detach while txn %0d of the cache is open", id));
     tb_log::check(core_grants.size() == 0, "Detach while a grant waits for its ACK");
+
+    // Keep the snoops already sent. The cache was attached when they arrived and still answers them.
+    answering = snp_out;
     forget_core();
+    snp_out = answering;
     core_attached = 1'b0;
     ack = new();
     ack.flit = '0;
