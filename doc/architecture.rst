@@ -141,7 +141,7 @@ Access pipeline
 Op sources
 ~~~~~~~~~~
 
-S0 takes one op per cycle, and the core ready flop decides who owns it. In a cycle where core ready was given, S0 belongs to the core whether or not a request arrives, and only a store drain can take a slot that the core leaves unused. Every other source therefore waits for a cycle with ready low, and ready is lowered one cycle ahead whenever one of them has an op (a snoop op is announced by ``snp_lsu_op_soon_o`` in the cycle before it is valid). In a cycle with ready low, S0 takes the highest-priority source that has an op (``pipe_src_e``).
+S0 takes one op per cycle, and the core ready flop decides who owns it. In a cycle where core ready was given, S0 belongs to the core whether or not a request arrives, and only a store drain can take a slot that the core leaves unused. Every other source therefore waits for a cycle with ready low, and ready is lowered one cycle ahead whenever one of them has an op. A snoop is announced by ``snp_lsu_op_soon_o`` in the arrival cycle of its SNP flit, in a cycle where its duplicate tag read is postponed and in the cycle before its op is valid. In a cycle with ready low, S0 takes the highest-priority source that has an op (``pipe_src_e``), except in the cycle after an announce, which is left empty unless the snoop op itself is valid.
 
 ======== ================== =============== =====================================================
 Priority Source             ``pipe_src_e``  Ops
@@ -167,9 +167,9 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - S0 belongs to the core
      - the ready flop
    * - snoop op grant (``lsu_snp_op_ready_o``)
-     - the ready flop, the snoop op, the bank write register, the S1 op and the AMO stage
+     - the ready flop, the snoop op, the bank write register and its line, and the S1 op
    * - MSHR op grant (``lsu_mshr_op_ready_o``)
-     - the ready flop, the snoop op valid, the MSHR op, the S1 phased, snoop and install flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
+     - the ready flop, the announce flop, the snoop op valid, the MSHR op, the S1 phased, snoop and install flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
    * - replay queue pop
      - the ready flop, the snoop and MSHR op valids, the queue head, its hold flop, the S1 phased, snoop and install flags, the burst busy flop, the write flops, the store buffer empty flag and the MSHR busy and empty flags
    * - store drain issue, ready low
@@ -185,7 +185,7 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - bank read from S0 or from S1
      - the S1 phased flag
 
-With ready low, a valid snoop op or MSHR op keeps every lower source out even while it waits, so no grant to one unit depends on the grant to another. An MSHR replay or replay queue op waits while a phased read, a snoop op or an install op is in S1 or a snoop burst runs, and a replayed store, SC or AMO also waits for the write flops. A snoop op waits in S0 while the bank write register holds a write to its set (and its way, when the way is known), while S1 holds a store writer to its line, or while the AMO stage holds an AMO to its line, so that its burst reads the newest data. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
+With ready low, a valid snoop op or MSHR op keeps every lower source out even while it waits, so no grant to one unit depends on the grant to another. The announce flop (``snoop_soon_q``, loaded with ``snp_lsu_op_soon_i``) keeps them out in the same way, so nothing that is issued after the arrival of a snoop can delay its op. An MSHR replay or replay queue op waits while a phased read, a snoop op or an install op is in S1 or a snoop burst runs, and a replayed store, SC or AMO also waits for the write flops. A snoop op waits in S0 while the bank write register holds a write to its line (to its set and way, when the way is known) or while S1 holds a store writer to its line, so that its burst reads the newest data. An AMO to its line in the AMO stage is cancelled instead, as described under Snoop ops. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
 
 With ready high, a store drain bids for the slot only when the core sent no request in the cycle before. The store buffer is told of the issue without the core's valid. When the core sends a request in that slot after all, the core op takes S0 and the drain is cancelled in the next cycle from a flop, so that the store buffer offers the same entry again a cycle later. A core store to the dword of that entry, arriving in S1 in the cancel cycle, waits in the replay queue as it would behind a real drain.
 
@@ -263,7 +263,7 @@ Core ready
 
 * the block is in reset, or the power controller closes the port (``pwr_lsu_port_close_i``)
 * the replay queue will hold an op
-* S0 is claimed by a snoop op or an MSHR op
+* a snoop is announced, or S0 is claimed by a snoop op or an MSHR op
 * the load now in S0 will read its bank in S1 (a phased read)
 * a snoop burst runs
 * an atomic or FENCE is in progress
@@ -497,9 +497,11 @@ miss                        Invalid
 
 The second check covers an entry that completed or was freed between the lookup and S1. The state write is made in S2. The array state decides whenever the line is valid in the array, even when an MSHR for the line is active.
 
-While a snoop op waits for S0 or is in S0 or S1, and while a snoop burst runs, the arrays hold every install write. A snoop op may read the old line of a way, including the end of a victim copy, and the install must not write that way under it. The hold ``lsu_arr_snoop_hold_o`` is a flop in the pipeline, loaded with ``snp_lsu_op_soon_i`` or ``snp_lsu_op_valid_i``. A snoop op is announced a cycle before it is valid, stays valid until S0 takes it and is in S1 in the cycle after that, so the flop is high in every cycle where a snoop op waits, is in S0 or is in S1. The arrays cover the rest of the burst with the burst reader's own active flop.
+While a snoop op waits for S0 or is in S0 or S1, and while a snoop burst runs, the arrays hold every install write. A snoop op may read the old line of a way, including the end of a victim copy, and the install must not write that way under it. The hold ``lsu_arr_snoop_hold_o`` is a flop in the pipeline, loaded with ``snp_lsu_op_soon_i`` or ``snp_lsu_op_valid_i``. A snoop op is announced at least in the cycle before it is valid, stays valid until S0 takes it and is in S1 in the cycle after that, so the flop is high in every cycle where a snoop op waits, is in S0 or is in S1. The arrays cover the rest of the burst with the burst reader's own active flop.
 
-A snoop burst never pauses, so it must not start on a bank that still owes a write to the line. S0 therefore does not take a snoop op while the bank write register holds a write to its set (and to its way, when the way is known), while S1 holds a store drain, SC or AMO write to its line, or while the AMO stage holds an AMO to its line. The write reaches its bank first, and the burst reads the new data.
+A snoop burst never pauses, so it must not start on a bank that still owes a write to the line. S0 therefore does not take a snoop op while the bank write register holds a write to its line (with the filter, to its set and way), or while S1 holds a store drain, SC or MSHR store replay to its line. The write reaches its bank first, and the burst reads the new data. An AMO that has read the line but not yet written it is cancelled and goes back to the replay queue: in S2 or S3 when the snoop op is in S1, and in S3 while the snoop op waits for S0 or is taken by S0. The snoop therefore never waits for an AMO write.
+
+The waits are bounded because the announce closes the core port and S0 from the cycle after the arrival. Only an op that S0 took in or before the arrival cycle can still owe a write. A write to the line that is in the bank write register when the op becomes valid is granted its bank in that cycle, because no pipeline read is issued while the snoop op is announced or valid. With the filter, S0 takes no install op in the cycle after an announce, so the duplicate tag read of a snoop is postponed by at most one cycle. The pipeline checker asserts that a snoop op waits at most 2 cycles in S0, and at most 1 cycle when its way is unknown and it misses.
 
 Data bursts
 ~~~~~~~~~~~
@@ -755,15 +757,18 @@ Snoop latency
 
 Latency is counted as in the *Bushbaby-L1D interface specification*, from the arrival cycle of the SNP flit to the last SRSP flit at the output.
 
-============================================================ ===========
-Case                                                         Cycles
-============================================================ ===========
-miss, or clean victim entry                                  2
-miss with a duplicate tag write in the arrival cycle         3
-miss without the snoop filter                                3
-data from a victim entry                                     10
-data from a bank, no conflicts                               12
-data from a bank, worst case with conflicts                  14
-============================================================ ===========
+============================================================== ===========
+Case                                                           Cycles
+============================================================== ===========
+miss, or clean victim entry                                    2
+miss with a duplicate tag write in the arrival cycle           3
+miss without the snoop filter                                  3
+miss without the snoop filter, a store to the line in S1       4
+hit without data, worst case                                   5
+data from a victim entry                                       10
+data from a bank, no conflicts                                 12
+data from a bank, a write to the line under way                13
+data from a bank, a duplicate tag write and a write under way  14
+============================================================== ===========
 
 A bank data response spends one cycle on the duplicate tag read, one on the lookup and one in S0 of the snoop op. The 8 reads follow from S1, and each beat reaches the output two cycles after its read. The snoop filter target is that at least 95% of the snoops that miss are answered with no main tag access. With the filter every snoop that misses in the duplicate tags and the victim buffer is answered without one. The testbench keeps a flag per snoop that records whether its own lookup enabled a main tag macro, so that hits never count against the figure.

@@ -198,7 +198,7 @@ module bb_lsu
   core_op_e                      s2_op;
   logic                          s2_rsp;
   logic                          s3_valid_q;
-  line_addr_t                    s3_line;
+  line_addr_t                    wr_line;
   logic                          s3_rsp;
   logic                          s3_clk_en;
   logic                          wr_valid_q;
@@ -212,6 +212,7 @@ module bb_lsu
   logic                          ready_n_q;
   logic                          core_seen_q;
   logic                          snoop_hold_q;
+  logic                          snoop_soon_q;
   logic                          atomic_busy_q;
   logic                          atomic_busy_d;
   logic                          atomic_mshr_q;
@@ -242,6 +243,7 @@ module bb_lsu
       .core_lsu_req_i          (core_lsu_req_i),
       .snp_lsu_op_valid_i      (snp_lsu_op_valid_i),
       .snp_lsu_op_i            (snp_lsu_op_i),
+      .snp_soon_i              (snoop_soon_q),
       .lsu_snp_op_ready_o      (snp_grant),
       .mshr_lsu_op_valid_i     (mshr_lsu_op_valid_i),
       .mshr_lsu_op_i           (mshr_lsu_op_i),
@@ -272,9 +274,9 @@ module bb_lsu
       .s1_hit_way_i            (s1_hit_way),
       .s2_amo_i                (s2_ctl_q.amo),
       .s3_valid_i              (s3_valid_q),
-      .s3_line_i               (s3_line),
       .wr_valid_i              (wr_valid_q),
       .wr_i                    (wr_q),
+      .wr_line_i               (wr_line),
       .arr_lsu_snp_burst_busy_i(arr_lsu_snp_burst_busy_i),
       .lsu_arr_tag_rd_s0_o     (lsu_arr_tag_rd_s0_o),
       .lsu_arr_tag_wr_s0_o     (lsu_arr_tag_wr_s0_o),
@@ -435,6 +437,8 @@ module bb_lsu
       .s1_valid_i             (s1_valid_q),
       .s1_op_i                (s1_op_q),
       .s1_snoop_i             (s1_snoop_q),
+      .snp_valid_i            (snp_lsu_op_valid_i),
+      .snp_line_i             (snp_lsu_op_i.line),
       .s1_ctl_i               (s1_ctl),
       .s1_rsp_i               (s1_rsp),
       .s1_rsp_src_i           (s1_rsp_src),
@@ -447,6 +451,7 @@ module bb_lsu
       .arr_lsu_bank_wr_ready_i(arr_lsu_bank_wr_ready_i),
       .lsu_arr_bank_wr_valid_o(wr_valid_q),
       .lsu_arr_bank_wr_o      (wr_q),
+      .wr_line_o              (wr_line),
       .mshr_lsu_rsp_valid_i   (mshr_lsu_rsp_valid_i),
       .mshr_lsu_rsp_i         (mshr_lsu_rsp_i),
       .lsu_core_rsp_valid_o   (lsu_core_rsp_valid_o),
@@ -456,7 +461,6 @@ module bb_lsu
       .s2_op_o                (s2_op),
       .s2_rsp_o               (s2_rsp),
       .s3_valid_o             (s3_valid_q),
-      .s3_line_o              (s3_line),
       .s3_rsp_o               (s3_rsp),
       .s3_clk_en_o            (s3_clk_en),
       .wr_valid_next_o        (wr_valid_d),
@@ -622,6 +626,15 @@ module bb_lsu
       snoop_hold_q <= 1'b0;
     end else begin
       snoop_hold_q <= snp_lsu_op_soon_i || snp_lsu_op_valid_i;
+    end
+  end
+
+  // Keep S0 free in the cycle after an announce
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_soon_q <= 1'b0;
+    end else begin
+      snoop_soon_q <= snp_lsu_op_soon_i;
     end
   end
 

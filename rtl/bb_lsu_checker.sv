@@ -12,36 +12,37 @@ module bb_lsu_checker
     input logic rst_ni,
 
     // Ports of the unit
-    input logic       lsu_core_req_ready_o,
-    input logic       lsu_core_rsp_valid_o,
-    input core_rsp_t  lsu_core_rsp_o,
-    input logic       lsu_arr_tag_rd_s0_o,
-    input logic       lsu_arr_tag_wr_s0_o,
-    input logic       lsu_arr_bank_rd_valid_o,
-    input logic       lsu_arr_bank_wr_valid_o,
-    input bank_wr_t   lsu_arr_bank_wr_o,
-    input logic       arr_lsu_bank_wr_ready_i,
-    input logic       lsu_arr_snp_burst_valid_s1_o,
-    input burst_req_t lsu_arr_snp_burst_s1_o,
-    input logic       arr_lsu_snp_burst_busy_i,
-    input logic       lsu_arr_state_wr_s2_o,
-    input logic       lsu_vb_alloc_valid_s2_o,
-    input logic       mshr_lsu_op_valid_i,
-    input logic       lsu_mshr_op_ready_o,
-    input logic       lsu_mshr_alloc_valid_s1_o,
-    input logic       lsu_mshr_merge_valid_s1_o,
-    input logic       lsu_mshr_rsp_ready_o,
-    input logic       snp_lsu_op_valid_i,
-    input logic       snp_lsu_op_soon_i,
-    input logic       lsu_snp_op_ready_o,
-    input logic       lsu_snp_result_valid_s1_o,
-    input logic       pwr_lsu_port_close_i,
-    input logic       pwr_lsu_flush_valid_i,
-    input logic       lsu_pwr_flush_ready_o,
-    input logic       lsu_pwr_flush_done_s1_o,
-    input logic       lsu_arr_snoop_hold_o,
-    input logic       mshr_lsu_rsp_pending_i,
-    input set_t       lsu_arr_state_set_s1_o,
+    input logic          lsu_core_req_ready_o,
+    input logic          lsu_core_rsp_valid_o,
+    input core_rsp_t     lsu_core_rsp_o,
+    input logic          lsu_arr_tag_rd_s0_o,
+    input logic          lsu_arr_tag_wr_s0_o,
+    input logic          lsu_arr_bank_rd_valid_o,
+    input logic          lsu_arr_bank_wr_valid_o,
+    input bank_wr_t      lsu_arr_bank_wr_o,
+    input logic          arr_lsu_bank_wr_ready_i,
+    input logic          lsu_arr_snp_burst_valid_s1_o,
+    input burst_req_t    lsu_arr_snp_burst_s1_o,
+    input logic          arr_lsu_snp_burst_busy_i,
+    input logic          lsu_arr_state_wr_s2_o,
+    input logic          lsu_vb_alloc_valid_s2_o,
+    input logic          mshr_lsu_op_valid_i,
+    input logic          lsu_mshr_op_ready_o,
+    input logic          lsu_mshr_alloc_valid_s1_o,
+    input logic          lsu_mshr_merge_valid_s1_o,
+    input logic          lsu_mshr_rsp_ready_o,
+    input logic          snp_lsu_op_valid_i,
+    input logic          snp_lsu_op_soon_i,
+    input logic          lsu_snp_op_ready_o,
+    input logic          lsu_snp_result_valid_s1_o,
+    input snoop_result_t lsu_snp_result_s1_o,
+    input logic          pwr_lsu_port_close_i,
+    input logic          pwr_lsu_flush_valid_i,
+    input logic          lsu_pwr_flush_ready_o,
+    input logic          lsu_pwr_flush_done_s1_o,
+    input logic          lsu_arr_snoop_hold_o,
+    input logic          mshr_lsu_rsp_pending_i,
+    input set_t          lsu_arr_state_set_s1_o,
 
     // Pipeline state
     input logic                                   ready_n_q,
@@ -52,6 +53,7 @@ module bb_lsu_checker
     input logic                                   s1_valid_q,
     input pipe_op_t                               s1_op_q,
     input logic                                   s1_snoop_q,
+    input logic                                   snoop_soon_q,
     input logic                                   s1_phased_q,
     input logic                                   s1_install_q,
     input logic                                   s1_wait,
@@ -87,11 +89,14 @@ module bb_lsu_checker
   localparam logic [COUNT_W-1:0] RQ_FULL = COUNT_W'(REPLAY_DEPTH);
 
   logic tag_read_q;
+  logic [1:0] snp_wait_q;
+  logic [1:0] snp_waited_q;
+  logic snp_miss_s1;
 
   // A reset that is low from time zero has no falling edge in simulation, so the flops keep
   // their random start values until the first clock edge. The reset checks begin after it.
   /* verilator lint_off PROCASSINIT */
-  bit   clocked_q = 1'b0;
+  bit clocked_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk_i) begin
@@ -106,6 +111,41 @@ module bb_lsu_checker
       tag_read_q <= lsu_arr_tag_rd_s0_o && !s0_follow;
     end
   end
+
+  // Count the cycles a snoop op waits for S0, saturating at 3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_wait_q   <= '0;
+      snp_waited_q <= '0;
+    end else begin
+      if (lsu_snp_op_ready_o) begin
+        snp_wait_q   <= '0;
+        snp_waited_q <= snp_wait_q;
+      end else if (snp_lsu_op_valid_i && (snp_wait_q != 2'd3)) begin
+        snp_wait_q <= snp_wait_q + 2'd1;
+      end
+    end
+  end
+
+  assign snp_miss_s1 = lsu_snp_result_valid_s1_o && !s1_ctl.state_wr &&
+      (lsu_snp_result_s1_o.data_src == SNOOP_DATA_NONE) &&
+      (lsu_snp_result_s1_o.msg == SRSP_INVALID);
+
+  // Bound the wait of a snoop op in S0. Without a known way a snoop op that misses may wait
+  // only 1 cycle, which keeps it within the specification's 4 cycles. The snoop controller's
+  // checker asserts the end-to-end bounds.
+  a_snoop_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_lsu_op_valid_i |-> snp_wait_q <= 2'd2);
+
+  a_snoop_miss_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_miss_s1 && !s1_op_q.way_known |-> snp_waited_q <= 2'd1);
+
+  // Nothing but the snoop op takes S0 in the cycle after an announce
+  a_snoop_announce_frees_s0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_soon_q |-> (s0_grants & 6'b111101) == '0);
 
   // Install hold
   a_snoop_hold :
@@ -387,6 +427,7 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .snp_lsu_op_soon_i(snp_lsu_op_soon_i),
     .lsu_snp_op_ready_o(lsu_snp_op_ready_o),
     .lsu_snp_result_valid_s1_o(lsu_snp_result_valid_s1_o),
+    .lsu_snp_result_s1_o(lsu_snp_result_s1_o),
     .pwr_lsu_port_close_i(pwr_lsu_port_close_i),
     .pwr_lsu_flush_valid_i(pwr_lsu_flush_valid_i),
     .lsu_pwr_flush_ready_o(lsu_pwr_flush_ready_o),
@@ -402,6 +443,7 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .s1_valid_q(s1_valid_q),
     .s1_op_q(s1_op_q),
     .s1_snoop_q(s1_snoop_q),
+    .snoop_soon_q(snoop_soon_q),
     .s1_phased_q(s1_phased_q),
     .s1_install_q(s1_install_q),
     .s1_wait(s1_wait),

@@ -25,6 +25,7 @@ module bb_lsu_s0
     // verilator lint_off UNUSEDSIGNAL
     input  snoop_op_t snp_lsu_op_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic      snp_soon_i,
     output logic      lsu_snp_op_ready_o,
 
     // MSHR file
@@ -68,12 +69,12 @@ module bb_lsu_s0
     input way_t       s1_hit_way_i,
     input logic       s2_amo_i,
     input logic       s3_valid_i,
-    input line_addr_t s3_line_i,
     input logic       wr_valid_i,
     // Only the way and row are compared.
     // verilator lint_off UNUSEDSIGNAL
     input bank_wr_t   wr_i,
     // verilator lint_on UNUSEDSIGNAL
+    input line_addr_t wr_line_i,
     input logic       arr_lsu_snp_burst_busy_i,
 
     // Tags and prediction
@@ -106,8 +107,10 @@ module bb_lsu_s0
   logic                  read_block;
   logic                  wr_busy_soon;
   line_addr_t            snp_line;
+  logic                  snp_wr_set_way;
   logic                  snp_wr_match;
   logic                  snp_ok;
+  logic                  lower_turn;
   logic                  mshr_writer;
   logic                  mshr_ok;
   logic                  rq_atomic;
@@ -159,14 +162,18 @@ module bb_lsu_s0
   assign wr_busy_soon = wr_valid_i || s1_writer || s2_amo_i || s3_valid_i;
 
   // A snoop waits for a pending bank write so that its burst reads the new data. An AMO that
-  // has read but not yet written is cancelled by the snoop instead.
+  // has read but not yet written is cancelled by the snoop instead, even in the AMO stage.
+  // Without a known way the write must be to the line itself, so that a snoop that misses
+  // never waits for a write to another line of its set.
   assign snp_line = snp_lsu_op_i.line;
-  assign snp_wr_match = wr_valid_i && (wr_i.row[DWORD_W+:SET_W] == line_set(
+  assign snp_wr_set_way = (wr_i.row[DWORD_W+:SET_W] == line_set(
       snp_line
-  )) && (!snp_lsu_op_i.way_known || (wr_i.way == snp_lsu_op_i.way));
+  )) && (wr_i.way == snp_lsu_op_i.way);
+  assign snp_wr_match = wr_valid_i &&
+      (snp_lsu_op_i.way_known ? snp_wr_set_way : (wr_line_i == snp_line));
   assign snp_ok = !snp_wr_match && !(s1_store_writer && (addr_line(
       s1_op_i.access.addr
-  ) == snp_line)) && !(s3_valid_i && (s3_line_i == snp_line));
+  ) == snp_line));
 
   assign mshr_writer = (mshr_lsu_op_i.access.op == OP_STORE) ||
       (mshr_lsu_op_i.access.op == OP_SC) || (AMO_EN && (mshr_lsu_op_i.access.op == OP_AMO));
@@ -196,14 +203,16 @@ module bb_lsu_s0
   // S0 grants
 
   // With ready low, a snoop op or MSHR op that is valid keeps every lower source out even
-  // while it waits, so that no grant to one unit depends on the grant to another.
+  // while it waits, so that no grant to one unit depends on the grant to another. The cycle
+  // after a snoop announce is left empty, so that no write or duplicate tag write issued after
+  // the snoop's arrival can delay its op.
+  assign lower_turn = !ready_i && !snp_soon_i && !snp_lsu_op_valid_i;
   assign snp_grant = !ready_i && snp_lsu_op_valid_i && snp_ok;
-  assign mshr_grant = !ready_i && !snp_lsu_op_valid_i && mshr_lsu_op_valid_i && mshr_ok;
-  assign rq_grant = !ready_i && !snp_lsu_op_valid_i && !mshr_lsu_op_valid_i && rq_ok;
-  assign sb_grant_closed = !ready_i && !snp_lsu_op_valid_i && !mshr_lsu_op_valid_i && !rq_ok &&
-      sb_ok;
-  assign flush_grant = !ready_i && !snp_lsu_op_valid_i && !mshr_lsu_op_valid_i && !rq_ok &&
-      !sb_ok && pwr_lsu_flush_valid_i;
+  assign mshr_grant = lower_turn && mshr_lsu_op_valid_i && mshr_ok;
+  assign rq_grant = lower_turn && !mshr_lsu_op_valid_i && rq_ok;
+  assign sb_grant_closed = lower_turn && !mshr_lsu_op_valid_i && !rq_ok && sb_ok;
+  assign flush_grant = lower_turn && !mshr_lsu_op_valid_i && !rq_ok && !sb_ok &&
+      pwr_lsu_flush_valid_i;
 
   // With ready high, the core owns S0. A drain is issued for the slot after an idle core cycle
   // without looking at the core valid, and it is cancelled in the next cycle when the core takes

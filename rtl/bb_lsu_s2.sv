@@ -16,19 +16,24 @@ module bb_lsu_s2
     // verilator lint_on UNUSEDSIGNAL
     input logic     s1_snoop_i,
     input s2_ctl_t  s1_ctl_i,
-    input logic     s1_rsp_i,
-    input rsp_src_e s1_rsp_src_i,
-    input logic     s1_rsp_one_i,
-    input logic     s1_rsp_err_i,
-    input logic     s1_wr_i,
-    input way_t     s1_hit_way_i,
-    input data_t    sb_check_data_i,
+
+    // Snoop op waiting for S0
+    input logic       snp_valid_i,
+    input line_addr_t snp_line_i,
+    input logic       s1_rsp_i,
+    input rsp_src_e   s1_rsp_src_i,
+    input logic       s1_rsp_one_i,
+    input logic       s1_rsp_err_i,
+    input logic       s1_wr_i,
+    input way_t       s1_hit_way_i,
+    input data_t      sb_check_data_i,
 
     // Arrays
-    input  data_t    arr_lsu_bank_rdata_i,
-    input  logic     arr_lsu_bank_wr_ready_i,
-    output logic     lsu_arr_bank_wr_valid_o,
-    output bank_wr_t lsu_arr_bank_wr_o,
+    input  data_t      arr_lsu_bank_rdata_i,
+    input  logic       arr_lsu_bank_wr_ready_i,
+    output logic       lsu_arr_bank_wr_valid_o,
+    output bank_wr_t   lsu_arr_bank_wr_o,
+    output line_addr_t wr_line_o,
 
     // MSHR answers
     input logic      mshr_lsu_rsp_valid_i,
@@ -44,7 +49,6 @@ module bb_lsu_s2
     output core_op_e   s2_op_o,
     output logic       s2_rsp_o,
     output logic       s3_valid_o,
-    output line_addr_t s3_line_o,
     output logic       s3_rsp_o,
     output logic       s3_clk_en_o,
     output logic       wr_valid_next_o,
@@ -55,42 +59,43 @@ module bb_lsu_s2
     output access_t rq_cancel_access_o
 );
 
-  access_t   s1_access;
-  bank_row_t s1_row;
-  strb_t     s1_byp_strb;
-  data_t     s1_rsp_data;
-  strb_t     s2_byp_strb_d;
+  access_t    s1_access;
+  bank_row_t  s1_row;
+  strb_t      s1_byp_strb;
+  data_t      s1_rsp_data;
+  strb_t      s2_byp_strb_d;
 
-  s2_ctl_t   s2_ctl_q;
-  access_t   s2_access_q;
-  data_t     s2_sb_data_q;
-  data_t     s2_byp_data_q;
-  strb_t     s2_byp_strb_q;
-  data_t     s2_bank_data;
-  logic      s2_rsp;
-  logic      s2_cancel;
+  s2_ctl_t    s2_ctl_q;
+  access_t    s2_access_q;
+  data_t      s2_sb_data_q;
+  data_t      s2_byp_data_q;
+  strb_t      s2_byp_strb_q;
+  data_t      s2_bank_data;
+  logic       s2_rsp;
+  logic       s2_cancel;
 
-  logic      s3_valid_q;
-  access_t   s3_access_q;
-  data_t     s3_old_q;
-  way_t      s3_way_q;
-  data_t     s3_new;
-  logic      s3_cancel;
-  logic      s3_rsp;
-  logic      s3_clk_en;
-  logic      s3_clk;
+  logic       s3_valid_q;
+  access_t    s3_access_q;
+  data_t      s3_old_q;
+  way_t       s3_way_q;
+  data_t      s3_new;
+  logic       s3_cancel;
+  logic       s3_rsp;
+  logic       s3_clk_en;
+  logic       s3_clk;
 
-  logic      wr_valid_q;
-  logic      wr_valid_d;
-  bank_wr_t  wr_q;
-  logic      wr_fire;
-  logic      wr_load;
-  bank_wr_t  wr_d;
+  logic       wr_valid_q;
+  logic       wr_valid_d;
+  bank_wr_t   wr_q;
+  line_addr_t wr_line_q;
+  logic       wr_fire;
+  logic       wr_load;
+  bank_wr_t   wr_d;
 
-  logic      rsp_pipe;
-  logic      rsp_valid_q;
-  core_rsp_t rsp_q;
-  core_rsp_t rsp_d;
+  logic       rsp_pipe;
+  logic       rsp_valid_q;
+  core_rsp_t  rsp_q;
+  core_rsp_t  rsp_d;
 
   function automatic bank_row_t addr_row(paddr_t addr);
     return {addr_set(addr), addr_dword(addr)};
@@ -154,11 +159,15 @@ module bb_lsu_s2
   ) == addr_line(
       s2_access_q.addr
   ));
-  assign s3_cancel = s3_valid_q && s1_snoop_i && (addr_line(
+  // The AMO stage is also cancelled by a snoop op that waits for S0, so that the snoop never
+  // waits for the AMO's write
+  assign s3_cancel = s3_valid_q && ((s1_snoop_i && (addr_line(
       s1_access.addr
   ) == addr_line(
       s3_access_q.addr
-  ));
+  ))) || (snp_valid_i && (snp_line_i == addr_line(
+      s3_access_q.addr
+  ))));
 
   // S3, the AMO ALU stage
 
@@ -200,7 +209,6 @@ module bb_lsu_s2
 
   assign s3_rsp = s3_valid_q && !s3_cancel;
   assign s3_valid_o = s3_valid_q;
-  assign s3_line_o = addr_line(s3_access_q.addr);
   assign s3_rsp_o = s3_rsp;
 
   // Send a cancelled AMO back through the replay queue
@@ -240,12 +248,14 @@ module bb_lsu_s2
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     if (wr_load) begin
-      wr_q <= wr_d;
+      wr_q    <= wr_d;
+      wr_line_q <= s3_rsp ? addr_line(s3_access_q.addr) : addr_line(s1_access.addr);
     end
   end
 
   assign lsu_arr_bank_wr_valid_o = wr_valid_q;
   assign lsu_arr_bank_wr_o       = wr_q;
+  assign wr_line_o               = wr_line_q;
 
   // Response register
 

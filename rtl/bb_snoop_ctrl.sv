@@ -430,8 +430,10 @@ module bb_snoop_ctrl
   // Pipeline op
   assign snp_lsu_op_valid_o = state_q == SNP_OP;
 
-  // Warn the pipeline a cycle ahead so that it keeps S0 free for the op
-  assign snp_lsu_op_soon_o = (state_d == SNP_OP) && (state_q != SNP_OP);
+  // Warn the pipeline from the arrival cycle on, so that the core port and S0 are closed before
+  // the op is valid and no write accepted after the arrival can hold the op back
+  assign snp_lsu_op_soon_o = (snp_arrive && !pwr_snp_detached_i) || (state_q == SNP_READ) ||
+      ((state_d == SNP_OP) && (state_q != SNP_OP));
   assign snp_lsu_op_o = op_q;
 
   // Lookup ports

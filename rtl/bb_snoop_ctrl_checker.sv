@@ -50,7 +50,9 @@ module bb_snoop_ctrl_checker
   logic srsp_fire;
   logic srsp_data;
   logic arrive;
+  logic srsp_data_result;
   logic open_q;
+  logic bounded_q;
   dword_t data_beat_q;
   int unsigned age_q;
   int unsigned write_wait_q;
@@ -59,6 +61,8 @@ module bb_snoop_ctrl_checker
   assign srsp_data = (snp_fab_srsp_o.msg == SRSP_INVALID_DATA)
                   || (snp_fab_srsp_o.msg == SRSP_OWNED_DATA);
   assign arrive = fab_snp_valid_i && snp_pwr_idle_o;
+  assign srsp_data_result = (lsu_snp_result_s1_i.msg == SRSP_INVALID_DATA)
+                         || (lsu_snp_result_s1_i.msg == SRSP_OWNED_DATA);
 
   // Payload fields that no property reads
   wire unused_payload;
@@ -68,12 +72,14 @@ module bb_snoop_ctrl_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q       <= 1'b0;
+      bounded_q    <= 1'b0;
       data_beat_q  <= '0;
       age_q        <= 0;
       write_wait_q <= 0;
     end else begin
       if (fab_snp_valid_i) begin
         open_q       <= 1'b1;
+        bounded_q    <= fab_snp_srsp_credits_ok_i;
         age_q        <= 1;
         write_wait_q <= lsu_snp_dtag_wr_valid_i ? 1 : 0;
       end else begin
@@ -172,6 +178,32 @@ module bb_snoop_ctrl_checker
     assert property (snp_lsu_op_valid_o |-> !snp_lsu_op_o.way_known);
     a_no_lookup :
     assert property (!in_read && !in_lookup);
+  end
+
+  // Latency bounds of the specification, for snoops that arrive with credits for a data response.
+  // A flit sent at age N leaves the fabric port N + 1 cycles after the SNP flit.
+  a_data_bound :
+  assert property (srsp_fire && srsp_data && snp_fab_srsp_o.last && bounded_q |-> age_q <= 13);
+  a_dataless_bound :
+  assert property (srsp_fire && !srsp_data && bounded_q |-> age_q <= 5);
+
+  // A dataless op result is sent in its S1 cycle
+  a_result_answer :
+  assert property (lsu_snp_result_valid_s1_i && !srsp_data_result && bounded_q |-> srsp_fire);
+
+  if (SNOOP_FILTER_EN) begin : g_filter_bound
+    // At most one postponed read, so that a miss is answered within 4 cycles
+    a_miss_bound :
+    assert property (in_lookup && lookup_miss && bounded_q |-> age_q <= 3);
+    a_one_postponed_read :
+    assert property (in_read |-> write_wait_q <= 1);
+  end else begin : g_no_filter_bound
+    // The op follows the arrival, so that a miss is answered within 4 cycles when the pipeline
+    // grants it within one cycle
+    a_op_follows_arrival :
+    assert property (
+      arrive && !pwr_snp_detached_i && fab_snp_srsp_credits_ok_i |=> snp_lsu_op_valid_o
+    );
   end
 
   // A detached snoop is answered without an op
