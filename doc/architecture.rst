@@ -171,7 +171,7 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
    * - MSHR op grant (``lsu_mshr_op_ready_o``)
      - the ready flop, the announce flop, the snoop op valid, the MSHR op, the S1 phased, snoop and install flags, the burst busy flop of the arrays and the write flops (bank write register, writer in S1, AMO in S2 or S3)
    * - replay queue pop
-     - the ready flop, the snoop and MSHR op valids, the queue head, its hold flop, the S1 phased, snoop and install flags, the burst busy flop, the write flops, the store buffer empty flag and the MSHR busy and empty flags
+     - the ready flop, the announce flop, the snoop and MSHR op valids, the queue head, its hold flop, the S1 phased, snoop and install flags, the burst busy flop, the write flops, the store buffer empty flag and the MSHR busy and empty flags
    * - store drain issue, ready low
      - as the replay queue pop, and the store buffer head
    * - store drain issue, ready high
@@ -501,7 +501,7 @@ While a snoop op waits for S0 or is in S0 or S1, and while a snoop burst runs, t
 
 A snoop burst never pauses, so it must not start on a bank that still owes a write to the line. S0 therefore does not take a snoop op while the bank write register holds a write to its line (with the filter, to its set and way), or while S1 holds a store drain, SC or MSHR store replay to its line. The write reaches its bank first, and the burst reads the new data. An AMO that has read the line but not yet written it is cancelled and goes back to the replay queue: in S2 or S3 when the snoop op is in S1, and in S3 while the snoop op waits for S0 or is taken by S0. The snoop therefore never waits for an AMO write.
 
-The waits are bounded because the announce closes the core port and S0 from the cycle after the arrival. Only an op that S0 took in or before the arrival cycle can still owe a write. A write to the line that is in the bank write register when the op becomes valid is granted its bank in that cycle, because no pipeline read is issued while the snoop op is announced or valid. With the filter, S0 takes no install op in the cycle after an announce, so the duplicate tag read of a snoop is postponed by at most one cycle. The pipeline checker asserts that a snoop op waits at most 2 cycles in S0, and at most 1 cycle when its way is unknown and it misses.
+The waits are bounded because the announce closes the core port and S0 from the cycle after the arrival. Only an op that S0 took in or before the arrival cycle can still owe a write. A write to the line in the bank write register reaches its bank by the cycle after the op becomes valid, because the only pipeline read that can still meet it is the phased read in S1 of an op that S0 took in the arrival cycle. With the filter, S0 takes no install op in the cycle after an announce, so the duplicate tag read of a snoop is postponed by at most one cycle. The pipeline checker counts the cycles from the first announce of a snoop to the S1 cycle of its op and asserts the latency bounds of the specification from there, because a dataless answer leaves the fabric port 1 cycle after S1 and the last data flit 9 cycles after it. It also asserts that a snoop op waits at most 2 cycles in S0 and that nothing else takes S0 in the cycle after an announce.
 
 Data bursts
 ~~~~~~~~~~~

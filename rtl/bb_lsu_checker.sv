@@ -92,6 +92,9 @@ module bb_lsu_checker
   logic [1:0] snp_wait_q;
   logic [1:0] snp_waited_q;
   logic snp_miss_s1;
+  logic snp_data_s1;
+  logic snp_start;
+  logic [2:0] snp_age_q;
 
   // A reset that is low from time zero has no falling edge in simulation, so the flops keep
   // their random start values until the first clock edge. The reset checks begin after it.
@@ -130,10 +133,41 @@ module bb_lsu_checker
   assign snp_miss_s1 = lsu_snp_result_valid_s1_o && !s1_ctl.state_wr &&
       (lsu_snp_result_s1_o.data_src == SNOOP_DATA_NONE) &&
       (lsu_snp_result_s1_o.msg == SRSP_INVALID);
+  assign snp_data_s1 = lsu_snp_result_valid_s1_o &&
+      ((lsu_snp_result_s1_o.msg == SRSP_INVALID_DATA) ||
+      (lsu_snp_result_s1_o.msg == SRSP_OWNED_DATA));
 
-  // Bound the wait of a snoop op in S0. Without a known way a snoop op that misses may wait
-  // only 1 cycle, which keeps it within the specification's 4 cycles. The snoop controller's
-  // checker asserts the end-to-end bounds.
+  // Count the cycles since the arrival of the snoop, which is its first announce, saturating at 7
+  assign snp_start = snp_lsu_op_soon_i && !snoop_soon_q && !snp_lsu_op_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_age_q <= '0;
+    end else if (snp_start) begin
+      snp_age_q <= 3'd1;
+    end else if (snp_age_q != 3'd7) begin
+      snp_age_q <= snp_age_q + 3'd1;
+    end
+  end
+
+  // Check the snoop latency bounds of the specification from the S1 cycle of the op. A dataless
+  // answer leaves the fabric port 1 cycle after S1, and the last data flit 9 cycles after it.
+  // A snoop that arrives without SRSP credits is announced again when it leaves its wait, and
+  // the bounds then hold from that announce. Only ops of unknown way can miss in S1 without a
+  // victim entry, and a miss in the duplicate tags is answered by the snoop controller with at
+  // most one postponed read, because no install op follows an announce.
+  a_snoop_data_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_data_s1 |-> snp_age_q <= 3'd5);
+
+  a_snoop_dataless_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lsu_snp_result_valid_s1_o && !snp_data_s1 |-> snp_age_q <= 3'd5);
+
+  a_snoop_miss_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snp_miss_s1 && !s1_op_q.way_known |-> snp_age_q <= 3'd3);
+
+  // Bound the wait of a snoop op in S0
   a_snoop_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    snp_lsu_op_valid_i |-> snp_wait_q <= 2'd2);

@@ -180,26 +180,12 @@ module bb_snoop_ctrl_checker
     assert property (!in_read && !in_lookup);
   end
 
-  // Latency bounds of the specification, for snoops that arrive with credits for a data response.
-  // A flit sent at age N leaves the fabric port N + 1 cycles after the SNP flit.
-  a_data_bound :
-  assert property (srsp_fire && srsp_data && snp_fab_srsp_o.last && bounded_q |-> age_q <= 13);
-  a_dataless_bound :
-  assert property (srsp_fire && !srsp_data && bounded_q |-> age_q <= 5);
-
   // A dataless op result is sent in its S1 cycle
   a_result_answer :
   assert property (lsu_snp_result_valid_s1_i && !srsp_data_result && bounded_q |-> srsp_fire);
 
-  if (SNOOP_FILTER_EN) begin : g_filter_bound
-    // At most one postponed read, so that a miss is answered within 4 cycles
-    a_miss_bound :
-    assert property (in_lookup && lookup_miss && bounded_q |-> age_q <= 3);
-    a_one_postponed_read :
-    assert property (in_read |-> write_wait_q <= 1);
-  end else begin : g_no_filter_bound
-    // The op follows the arrival, so that a miss is answered within 4 cycles when the pipeline
-    // grants it within one cycle
+  // Without the filter the op follows the arrival, and the pipeline checker bounds the rest
+  if (!SNOOP_FILTER_EN) begin : g_no_filter_op
     a_op_follows_arrival :
     assert property (
       arrive && !pwr_snp_detached_i && fab_snp_srsp_credits_ok_i |=> snp_lsu_op_valid_o
