@@ -16,17 +16,17 @@ module bb_lsu_s2
     // verilator lint_on UNUSEDSIGNAL
     input logic     s1_snoop_i,
     input s2_ctl_t  s1_ctl_i,
+    input logic     s1_rsp_i,
+    input rsp_src_e s1_rsp_src_i,
+    input logic     s1_rsp_one_i,
+    input logic     s1_rsp_err_i,
+    input logic     s1_wr_i,
+    input way_t     s1_hit_way_i,
+    input data_t    sb_check_data_i,
 
     // Snoop op waiting for S0
     input logic       snp_valid_i,
     input line_addr_t snp_line_i,
-    input logic       s1_rsp_i,
-    input rsp_src_e   s1_rsp_src_i,
-    input logic       s1_rsp_one_i,
-    input logic       s1_rsp_err_i,
-    input logic       s1_wr_i,
-    input way_t       s1_hit_way_i,
-    input data_t      sb_check_data_i,
 
     // Arrays
     input  data_t      arr_lsu_bank_rdata_i,
