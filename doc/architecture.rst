@@ -222,16 +222,16 @@ A core op, a replay-queue op or a store drain op to line L is decided in S1 as f
 
    * - Condition
      - Action
+   * - a core load that partly overlaps a store buffer entry
+     - wait until the entry has drained
+   * - a core load that a store buffer entry covers
+     - respond from the store buffer
    * - an MSHR holds L, it can take a merge, the op is a load or store
      - merge into that MSHR as its next slot
    * - an MSHR holds L otherwise
      - wait in the replay queue
    * - L is in the victim buffer
      - wait
-   * - a load that partly overlaps a store buffer entry
-     - wait until the entry has drained
-   * - a load that a store buffer entry covers
-     - respond from the store buffer
    * - a load that hits
      - respond (from S1 for a predicted hit, from S2 for a phased hit)
    * - an SC
@@ -254,7 +254,7 @@ A core op, a replay-queue op or a store drain op to line L is decided in S1 as f
 Replay queue
 ~~~~~~~~~~~~
 
-A core op that has to wait moves into a two-entry, in-order replay queue and re-enters S0 from there. The core op or replay-queue op that is in S0 in the same cycle moves into the queue behind it when it accesses the same line, or when it is an LR, SC, AMO or FENCE, so a younger op never overtakes an older one on the same line and every atomic stays ordered against every access. A load or store to another line goes on to S1. RVWMO lets accesses to different addresses take effect out of order, and a load that hits keeps its latency behind an access that waits. The accesses that an MSHR replays are kept in their MSHR and never use this queue.
+A core op that has to wait moves into a two-entry, in-order replay queue and re-enters S0 from there. The core op or replay-queue op that is in S0 in the same cycle moves into the queue behind it when it accesses the same line, or when it is an LR, SC, AMO or FENCE, so a younger op never overtakes an older one on the same line and every atomic stays ordered against every access. A replay-queue op that has to wait again goes back to the head of the queue, ahead of the op that followed it. A load or store to another line goes on to S1. RVWMO lets accesses to different addresses take effect out of order, and a load that hits keeps its latency behind an access that waits. The accesses that an MSHR replays are kept in their MSHR and never use this queue.
 
 Core ready
 ~~~~~~~~~~
@@ -269,7 +269,7 @@ Core ready
 * an atomic or FENCE is in progress
 * the late answer register of the MSHR file holds an answer (``mshr_lsu_rsp_pending_i``), so that the answer reaches the response register within three cycles
 
-These rules keep every accepted load that hits on its fixed latency, because nothing else can take S0 or the bank that it needs.
+These rules keep every accepted load that hits on its fixed latency, because nothing else can take S0 or the bank that it needs. The one exception is a load that reaches S0 right behind an access to its own line that has to wait, because it keeps its order behind that access.
 
 The ready flop has an inverted copy that only selects the prediction address and load flag. The S1 op has flag copies of its snoop, phased and install fields, and its set has one copy for the state read of the arrays and one for the snoop burst request. Each copy has its own consumers, so that no flop of the core request path drives a large fanout, and the pipeline checker asserts that every copy equals its original.
 
