@@ -302,9 +302,11 @@ module bb_lsu
 
   // S0 to S1
 
-  // A core op in S0 follows a diverted S1 op into the queue
+  // A core op in S0 follows a diverted S1 op of its line into the queue, and so does every atomic
+  // and FENCE, while an op to another line goes on past it
   assign s0_follow = s1_divert && s0_valid &&
-      ((s0_op.src == SRC_CORE) || (s0_op.src == SRC_REPLAY));
+      ((s0_op.src == SRC_CORE) || (s0_op.src == SRC_REPLAY)) &&
+      ((addr_line(s0_op.access.addr) == addr_line(s1_op_q.access.addr)) || op_is_atomic(s0_op.access.op));
   assign s1_valid_d = s0_valid && !s0_follow;
 
   // The S1 flags and set copies below repeat fields of the S1 op. Each copy has its own

@@ -25,6 +25,7 @@ class core_access;
   bit              after_older;
   bit              final_check;
   int              max_latency;
+  core_access      behind;
   string           label;
 
   function new(core_op_e op = OP_LOAD, paddr_t addr = '0, strb_t strb = 8'hFF, data_t data = '0);
@@ -61,6 +62,7 @@ class core_model;
   int unsigned         outstanding_count;
   core_access          inflight[$];
   longint              next_seq;
+  core_access          last_accepted;
   bit [63:0]           last_load_data;
 
   // Random stream
@@ -193,6 +195,8 @@ class core_model;
   endfunction
 
   function void accept(core_access access, longint unsigned now);
+    if (last_accepted != null && last_accepted.accept_cycle + 1 == now) access.behind = last_accepted;
+    last_accepted = access;
     access.accepted = 1'b1;
     access.seq = next_seq++;
     access.accept_cycle = now;
@@ -232,10 +236,21 @@ class core_model;
     responses++;
     if (rsp.err) error_responses++;
     if (now - access.accept_cycle > max_latency_seen) max_latency_seen = int'(now - access.accept_cycle);
-    if (access.max_latency >= 0)
+    if (access.max_latency >= 0 && !waited_behind(access, now))
       tb_log::check(now - access.accept_cycle <= access.max_latency, $sformatf(
                     "%s answered after %0d cycles, limit %0d", access.describe(),
                     now - access.accept_cycle, access.max_latency));
+    access.behind = null;
+  endfunction
+
+  // Exempt a hit from its latency limit when it was accepted right after a load to the same line
+  // that had to wait, because it then stays behind that load (interface specification, Latency)
+  function bit waited_behind(core_access access, longint unsigned now);
+    core_access older;
+    older = access.behind;
+    if (older == null || older.op != OP_LOAD || older.addr[39:6] != access.addr[39:6]) return 1'b0;
+    if (!older.done || older.rsp_cycle >= now) return 1'b0;
+    return older.rsp_cycle - older.accept_cycle > 3;
   endfunction
 
   // Check completed accesses in program order
