@@ -243,13 +243,15 @@ class core_model;
     access.behind = null;
   endfunction
 
-  // Exempt a hit from its latency limit when it was accepted right after a load to the same line
-  // that had to wait, because it then stays behind that load (interface specification, Latency)
+  // Exempt a hit from its latency limit when it was accepted right after an access to the same
+  // line that had to wait, because it then stays behind it (interface specification, Latency). A
+  // store shows no wait at the port, so a hit right behind a store to its line is always exempt.
   function bit waited_behind(core_access access, longint unsigned now);
     core_access older;
     older = access.behind;
-    if (older == null || older.op != OP_LOAD || older.addr[39:6] != access.addr[39:6]) return 1'b0;
-    if (!older.done || older.rsp_cycle >= now) return 1'b0;
+    if (older == null || older.addr[39:6] != access.addr[39:6]) return 1'b0;
+    if (older.op != OP_LOAD) return 1'b1;
+    if (!older.done || older.rsp_cycle > now) return 1'b1;
     return older.rsp_cycle - older.accept_cycle > 3;
   endfunction
 
