@@ -22,7 +22,7 @@ Victim copy reader                 takes a request only when idle, reads when it
 Fill buffer port B                 a late answer read while the late answer register is empty, else an install read while the free count is not zero, both chosen from flops
 Late answer register               loaded in the cycle after its read, answers when neither the pipeline nor a DAT flit answers
 Store buffer                       ordered entries, coalescing, drain in flight, redrain after a merge in the issue cycle, full and partial overlap
-Replay queue                       in-order, diverted S1 op ahead of its S0 follower, one hold cycle after a divert
+Replay queue                       diverted S1 op ahead of its S0 follower, which follows only to the same line, one hold cycle after a divert
 MSHR file                          slots with pending, waiting, late, issued and done status, the op register with its replay lock, evict, install read and push with the store overlay, the install op after the done pulse, grant, replay, retirement and ACK, the Shared fill that goes on to an Upgrade, and a line lost to a snoop
 Victim buffer                      allocation in S2, copy through the copy reader, writeback or EvictClean, snoop answers from the entry
 Snoop controller                   duplicate tag read (delayed by an install op in S0), lookup, snoop op, response
@@ -63,7 +63,7 @@ The following are left out to keep the run under five minutes, or because anothe
 * The held LR ACK, the evict retry back-off, REQ and SRSP credits, and the response register port shared with late answers beyond one answer per cycle.
 * More than two core accesses and one peer store per run. The larger runs below are made by hand.
 
-At this size the evict retry, a snoop op that reads a victim before its copy, a predicted load that takes its data from the write register, a full install write queue, a late answer that waits in its register, and an install read ahead of a late answer are not reached. With three accesses a late answer waits in its register.
+At this size the evict retry, a core or replay-queue op to another line that goes on past a diverted op, a snoop op that reads a victim before its copy, a predicted load that takes its data from the write register, a full install write queue, a late answer that waits in its register, and an install read ahead of a late answer are not reached. With three accesses a late answer waits in its register and an op to another line goes on past a diverted op.
 
 Invariants
 ----------
@@ -86,23 +86,26 @@ The load check uses a ghost value on each load. It is set when the core request 
 Larger runs
 -----------
 
-You can run a larger copy of the model by hand, with the liveness property removed. The following copies were made from this model, with covers added for the new paths.
+You can run a larger copy of the model by hand, with the liveness property removed. The following copies were made from this model, with two covers added for the same-line follow rule: an op to another line goes on past a diverted op, and a diverted core op enters the queue ahead of an older op.
 
 ==================================================== ============ ======== ====================================
 Copy                                                 States       Time     Result
 ==================================================== ============ ======== ====================================
-``CORE_OPS`` 3                                       10,661,142   552 s    no error
-``CORE_OPS`` 5, store rule removed, no peer store    78,096       2 s      late answer register overwritten
-the same, with the late answer rule given below      881,061      42 s     no error
+``CORE_OPS`` 3                                       10,660,706   171 s    no error
+``CORE_OPS`` 5, store rule removed, no peer store    867,783      20 s     no error
 ==================================================== ============ ======== ====================================
 
-The first copy ran on 4 threads and the others on 2, all on the shared machine. The five-load copy stopped at its first error, a late answer read issued while the register is empty by its own flop although the read of the previous cycle has not yet reached the register. The case is as follows.
+The first copy ran on 4 threads and the second on 2, both on the shared machine. Both reach the first cover. The three-access copy in the table had only the first cover, and a rerun with the second one explored the same states and reported it as not hit, which rumur counts as an error. The five-load copy reaches the second cover, reports the five covers that need a store as not hit, and reports no other error.
+
+Note that the replay queue is in program order only per line. An op that goes on past a diverted op to another line can wait in S1 in the next cycle, and it then enters the queue ahead of the older op. Plain loads and stores to different lines may take effect out of order, so the invariants still hold, but the *Bushbaby-L1D architecture* (Replay queue) still calls the queue in-order and should say whether a diverted op enters at its head, as in the model, or at its tail.
+
+Before the late answer rule below was applied, the five-load copy stopped after 78,096 states at a late answer read issued while the register is empty by its own flop although the read of the previous cycle has not yet reached the register. The case is as follows.
 
 #. In cycle N a predicted hit loads the core response register while the Fill of line B arrives, so the waiting load B in slot 0 becomes late. A second load B merges as slot 1 in cycle N+1 and is late too.
 #. In cycle N+1 slot 0 reads port B. In cycle N+2 the register is still empty, so slot 1 reads port B, and the data of slot 0 enters the register.
 #. In cycle N+3 another predicted hit loads the core response register, so the register keeps the answer of slot 0, and the data of slot 1 is loaded over it.
 
-The load in slot 0 is then never answered. The *Bushbaby-L1D architecture* now lets the next late answer read port B only while the register is empty and no late answer read was issued in the previous cycle, both by their own flops (Fill buffer and early answers), and the model applies that rule. The last copy in the table has it and passes, and in it an install read also goes ahead of a late answer.
+The load in slot 0 is then never answered. The *Bushbaby-L1D architecture* now lets the next late answer read port B only while the register is empty and no late answer read was issued in the previous cycle, both by their own flops (Fill buffer and early answers), and the model applies that rule. The five-load copy in the table has it and passes, and in it an install read also goes ahead of a late answer.
 
 How to run it
 -------------
@@ -118,7 +121,7 @@ How to run it
 
 Deadlock detection is off because the clock rule always fires. A drained pipeline then repeats its own state, which rumur would report as stuck. Progress is checked by the liveness property instead. The run uses at most 4 threads.
 
-The last run explored 275,550 states (461,112 rules fired) in 20.4 s on 4 threads and found no error. Every cover in the model was reached and every liveness constraint was proved. The protocol model explored 1,275 states in 0.2 s. The whole ``make model`` took 1 min 40 s, most of it in the two compiles, on a machine with a load average of about 22.
+The last run explored 275,550 states (461,112 rules fired) in 19.4 s on 4 threads and found no error. Every cover in the model was reached and every liveness constraint was proved. The protocol model explored 1,275 states in 0.1 s. The whole ``make model`` took 2 min 16 s, most of it in the two compiles, on a machine with a load average of about 14 and the three-access copy running beside it.
 
 Decisions the specification must state
 ---------------------------------------

@@ -1119,7 +1119,9 @@ begin
     end;
   end;
 
-  follow := divert & s0.valid & (s0.source = SrcCore | s0.source = SrcReplay);
+  -- Follow a diverted op into the queue only on the same line
+  follow := divert & s0.valid & (s0.source = SrcCore | s0.source = SrcReplay)
+            & s0.access.address = s1.access.address;
 
   -- Bank arbitration: snoop burst, pipeline read, pipeline write, install, victim copy
   for x: Way do
