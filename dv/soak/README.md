@@ -27,20 +27,22 @@ The times below are for one seed, measured with three simulations side by side o
 
 The lrsc, flush and power_down tests do not take the stream length, so their soak runs only vary the seed.
 
-## Known failures
+## Failures found
 
-The first soak run gave 631 passed and 119 failed runs. Each failing run is listed in `dv/tests/list` with the flag `known`. Note that `make test` runs those entries at the CI stream lengths, where only the reset failures come back. You can repeat any other one with its build, test and seed, for example:
+The first soak run gave 631 passed and 119 failed runs. Every failing run was added to `dv/tests/list`. The random and peers failures that need the long streams are listed as `random_long` and `peers_long`, which run the soak stream length, so `make test` repeats every one of them. You can also repeat a run by hand with its build, test and seed, for example:
 
 ```
 build/soak/top_noamo/sim +test=random +seed=1004 +verilator+seed+1004 +verilator+rand+reset+2 +stream_length=20000
 ```
 
-Add `+trace +trace_from=N +trace_to=M` to print the port traffic around a failing cycle. The failures fall into the groups below.
+Add `+trace +trace_from=N +trace_to=M` to print the port traffic around a failing cycle. The failures fell into the groups below, and each is now resolved. Every listed entry passes in `make test`, so none is flagged `known` any more.
 
-| Failure | Builds | Seeds | Reading |
-|---|---|---|---|
-| `a_no_rsp_in_reset` or `a_no_ready_in_reset` fires at the first clock edge (reported at 6 ns), in every test | all | 1008, 1010, 1012, 1017, 1023, 1028, 1050 | depends only on `+verilator+seed`, which sets the random initial values. Core response valid or ready is high while `rst_ni` has been low since 1 ns, which the interface specification forbids in reset. A likely cause is that the synchronized reset starts low under random initial values and so never falls, and flops with an asynchronous reset then keep their random values until the first clock edge. Silicon resets on the level, so this may be a simulation artifact, which still has to be confirmed in the design |
-| a data snoop is answered after 15 cycles, above the 14-cycle bound | all | random 1004 (`AMO_EN=0`), random 1046 (default), peers 1025 and 1038 (`SNOOP_FILTER_EN=0`), peers 1046 (default) | the data starts 8 cycles after the SNP flit, one more than the bound leaves. In every traced case the snoop arrived while the cache was busy with the snooped line or with installs: an AMO or load to the line accepted in the SNP cycle right after a successful SC (peers), or fills being installed (random). The interface specification lets a snoop wait only for one bank write already under way. The directed test `review_partial_overlap_snoop` shows the same on the default and `AMO_EN=0` builds, where the SNP flit arrives with the second of two partial-overlap loads |
-| a missing snoop is answered Invalid after 5 cycles, above the 4-cycle bound | `SNOOP_FILTER_EN=0` | random 1015, 1032, 1043, 1046 | without the duplicate tags the snoop goes through the pipeline. In the traced cases (1015, 1046) the core port accepted an access (an SC, a load) in the cycle of the SNP flit or the next one, and the answer came one cycle late |
-| the home model reports that a line it does not record for the cache was answered with data | all | random 1014, 1022, 1041, 1043 | testbench. The line sits in a dirty victim entry whose WriteBackDirty waits for REQ credits. A first snoop removes the cache from the directory, and a later stray snoop is answered InvalidData from the entry, as the snoop table requires. The home model expects no data because it has not yet received the writeback |
-| the home model sends an EvictAck later than 24 cycles | default | random 1011 | testbench. The home held all 4 DAT credits with the EvictAck ready from cycle 190,052, and its 20% random DAT idle kept it from sending until cycle 190,061 |
+| Failure | Seeds | Resolution |
+|---|---|---|
+| `a_no_rsp_in_reset` or `a_no_ready_in_reset` fired at the first clock edge | 1008, 1010, 1012, 1017, 1023, 1028, 1050, all tests and builds | a simulation artifact: when the synchronized reset starts low under random initial values it never falls, so flops with an asynchronous reset keep their random values until the first clock edge, where they are reset. The two checks now start after the first clock edge |
+| a data snoop answered after 15 cycles, above the 14-cycle bound | random 1004 (`AMO_EN=0`), random 1046 (default), peers 1025 and 1038 (`SNOOP_FILTER_EN=0`), peers 1046 (default) | the snoop op is now announced in the arrival cycle, lower sources are kept out of S0 for a cycle after the announce, and an AMO in the AMO stage to the snooped line is cancelled instead of being waited for. The pipeline checker asserts both snoop bounds |
+| a missing snoop answered after 5 cycles, above the 4-cycle bound | random 1015, 1032, 1043, 1046 (`SNOOP_FILTER_EN=0`) | without the duplicate tags a snoop now waits only for a pending write to its own line, not to its set |
+| the home model reported data from a line that it does not record for the cache | random 1014, 1022, 1041, 1043 | testbench. The home model now keeps a record of a dirty victim entry that answered a snoop, and accepts the same data again until the writeback arrives |
+| the home model sent an EvictAck later than 24 cycles | random 1011 | testbench. The home model no longer lets its random DAT idle push an EvictAck past its own deadline |
+
+The soak has not been run again on the design as it is now. The seeds above were rerun in `make test`.
