@@ -126,6 +126,9 @@ package bb_l1d_tb_tests_pkg;
         "clock_gating": clock_gating();
         "flush_closing_cycle": flush_closing_cycle();
         "review_partial_overlap_snoop": review_partial_overlap_snoop();
+        "review_requeue_order": review_requeue_order();
+        "review_store_before_merge": review_store_before_merge();
+        "review_follow_other_line": review_follow_other_line();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1591,6 +1594,7 @@ package bb_l1d_tb_tests_pkg;
 
     `include "bb_l1d_tb_review.svh"
     `include "bb_l1d_tb_review3.svh"
+    `include "bb_l1d_tb_review4.svh"
     `include "bb_l1d_tb_races.svh"
   endclass
 endpackage
