@@ -157,7 +157,7 @@ A third review covered the change that takes install writes and victim copies of
    * - 18
      - A store drain that hit in E or M took the bank write register because a snoop burst of its line started on the bank in the same cycle. The burst read the old dword, and the store was written after it. SnpInvalid lost the store, and SnpShared left the peer with the old data while this cache kept the new. An SC or an AMO write from the AMO stage met a burst start in the same way.
      - data corruption
-     - S0 does not take a snoop op while the bank write register holds a write to its set (and way, when known), while S1 holds a store drain, SC or AMO write to its line, or while the AMO stage holds an AMO to its line. The write reaches its bank before the burst starts.
+     - S0 does not take a snoop op while the bank write register holds a write to its line (with the filter, to its set and way), or while S1 holds a store drain, SC or MSHR store replay to its line. The write reaches its bank before the burst starts. An AMO to the line that has read it but not yet written it is cancelled and goes back to the replay queue, so the snoop never waits for an AMO write.
      - ``review_snoop_after_drain`` (store drains on E and M, a store drain that waits in the bank write register behind a load, SC and AMO, each against SnpInvalid and SnpShared over 15 offsets)
      - passes on all three builds, the AMO rounds only with ``AMO_EN``
    * - 19
@@ -171,7 +171,7 @@ A third review covered the change that takes install writes and victim copies of
      - wrong or unclear specification, data corruption under either reading
      - A load counts as answered once its dword has arrived, the overlay boundary is fixed before the first install read, and an MSHR retires only when none of its loads waits for a late answer. Core ready is low while the late answer register holds an answer, so the answer reaches the core at most 6 cycles after its flit.
      - ``review_late_answer_bound`` (the bound on the wait only, the overlay and retirement rules have no directed test of their own)
-     - fails on all three builds and is listed as known. The answer waits until the core pauses, 71 cycles after its flit in the test, because core ready does not yet follow the late answer register.
+     - passes on all three builds
    * - 21
      - A second store drain to the same way reached S2 while the one-entry bank write register still waited behind a snoop burst, and the rules gave it no outcome.
      - wrong or unclear specification
@@ -186,3 +186,43 @@ A third review covered the change that takes install writes and victim copies of
      - not run for this review
 
 The pipeline model, updated to the same change, found one more case. When port B data reaches the late answer register only at the end of the cycle after its read, two late answers read in consecutive cycles can overwrite the register while the pipeline keeps the response register busy. The test ``review_model_late_register_overwrite`` moves a second load around the last flit of a late primary load, so that in 2 of its 18 rounds both are late in consecutive cycles. Every load is answered once with its own dword, and the test passes on all three builds.
+
+Fourth review
+-------------
+
+A fourth review covered the follow rule of the replay queue, under which a core op in S0 follows a diverted op into the queue only when it accesses the same line or is an LR, SC, AMO or FENCE. It found four cases. Rows 23 to 25 concern the change, and row 26 lies outside it. The fixes are in the *Bushbaby-L1D architecture* (Replay queue, Decisions in S1) and the *Bushbaby-L1D interface specification* (Latency). The Status column gives the result of each test on the default, noamo and nofilter builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 23
+     - The rules did not say where a replay-queue op goes when it waits again while the op that followed it is still queued. A load and a younger store to one dword wait behind a victim entry, and a snoop op or MSHR op takes S0 in the cycle after the load re-enters. Appended behind the store, the load would return the store's data, and an AMO queued behind a load could be performed ahead of it.
+     - wrong or unclear specification
+     - A replay-queue op that has to wait again goes back to the head of the queue, ahead of the op that followed it. The design already did so, and the architecture now states it.
+     - ``review_requeue_order`` (a load and a store to one dword behind a dirty victim entry that waits 60 cycles for its EvictAck, with the install of another miss and a snoop of another line each moved over 20 offsets, landing in 15 and 20 consecutive cycles of the wait)
+     - passes on all three builds
+   * - 24
+     - A load that hit lost its fixed latency behind a waiting store to its line, or behind a replay-queue op that waited again, while the Latency section exempted only a load accepted right after a waiting load to its line. A testbench written from the specification reported both as latency failures.
+     - wrong or unclear specification
+     - The Latency section exempts a load accepted in the cycle after any access to its line that has to wait. The latency check of the testbench core model exempts a hit accepted right after an access to its line that is not a load, or right after a load to its line that was not answered within 3 cycles.
+     - ``review_follow_other_line`` (hits on another line in the cycle after a load that waits for a full MSHR or a partly overlapping store, and a hit on the line of the waiting load once ready is high again, each held to 3 cycles)
+     - passes on all three builds. The exempted cases themselves have no directed test.
+   * - 25
+     - The exception said that a load which follows a waiting load responds after it. Both loads can merge into one MSHR, and the beats of a Fill come in any order, so the second load can respond first.
+     - wrong or unclear specification
+     - The Latency section says only that the following load can respond later.
+     - no test, because the specification does not order the responses of different operations
+     - not tested
+   * - 26
+     - The decision table in S1 listed the MSHR merge ahead of the store buffer checks. A store to dword 3 of a missing line, then a load to dword 0 that allocates the MSHR, then a load or store to dword 3 would merge past the older store buffer entry and lose the store.
+     - wrong or unclear specification
+     - The design checks the store buffer first, and the table now lists both store buffer rows ahead of the merge.
+     - ``review_store_before_merge`` (a covering store, a partly overlapping store and a second store to dword 3, accepted back to back or 2 or 3 cycles after the load, behind 0 to 2 older stores, the load's ReadShared leaving first in every round)
+     - passes on all three builds

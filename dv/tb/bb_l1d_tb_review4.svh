@@ -231,7 +231,9 @@
         end
       entry_held = request_index >= 0 && port_log[request_index].msg == REQ_READ_SHARED;
       if (request_index >= 0) first_request = req_msg_e'(port_log[request_index].msg);
-      tb_log::info($sformatf("round %0d: %0d older stores, gap %0d, first request %s", index, older, gap,
+      tb_log::info($sformatf("round %0d: %0d older stores, accepted %0d and %0d cycles apart, first request %s",
+                   index, older, allocating.accept_cycle - first_store.accept_cycle,
+                   second.accept_cycle - allocating.accept_cycle,
                    either(request_index < 0, "none", first_request.name())));
 
       // Check the value of dword 3
