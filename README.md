@@ -45,11 +45,12 @@ The ports, messages, registers and rules that you need to integrate or verify th
 | `.ci/run` | the CI entry point: installs what is missing from Debian (make, g++, python3, ccache), checks the tools, then runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants` |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the default, `AMO_EN=0` and `SNOOP_FILTER_EN=0` builds |
 | `make elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | the unit and top-level tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values |
+| `make test` | the unit and top-level tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values, then the port-traffic comparison of gated, override and pass-through clocks (`dv/gating/run.sh`) |
 | `make coverage` | line and branch coverage of `rtl/` over the whole test list, with the exclusions of `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file |
 | `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
+| `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
 | `make synth` | synthesis on IHP SG13G2 and the flow's own post-synthesis timing, then the cell count, area and worst setup and hold slack read from the flow's reports (outside CI) |
 | `make pnr` | the layout flow from floorplan to routing, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack (outside CI) |
 | `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
@@ -62,31 +63,38 @@ Every target uses as many jobs as the machine has cores, or `JOBS` when you set 
 
 ## Measured results
 
+The figures of `make test`, `make coverage` and `make model` were measured on the design as it is in this repository. The synthesis, placement and gate-level figures come from a run of `make synth` and the flow's placement steps on an earlier state of the pipeline, which had the same bank, install and late-answer structure but not yet the last two pipeline changes (snoop announce at arrival, and the replay-queue follow rule on one line).
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | data-bank read enables per load, average of the pointer-chase, stack-heavy and streaming programs | at most 1.15 | 0.48 | `make test` (bank_enables) |
-| fill-link utilization, streaming 128 KiB, 40-cycle fills, 16-cycle eviction acks | at least 85% | 90.8% | `make test` (stream_bandwidth) |
-| the same with 40-cycle eviction acks | reported | 63.7% | `make test` (stream_bandwidth) |
+| fill-link utilization, streaming 128 KiB, 40-cycle fills, 16-cycle eviction acks | at least 85% | 89.8% | `make test` (stream_bandwidth) |
+| the same with 40-cycle eviction acks | reported | 62.2% | `make test` (stream_bandwidth) |
 | missing snoops answered with no main tag access | at least 95% | 100% | `make test` (snoop_measure) |
-| maximum snoop latency on a miss | 4 cycles | 2 | `make test` (snoop_measure) |
-| maximum snoop latency with data | 14 cycles | 12 | `make test` (snoop_measure) |
-| line and branch coverage of `rtl/` | 90% each | 99.6%, 98.5% | `make coverage` |
+| snoop latency on a miss, in the snoop measurement | 4 cycles | 2 (3 without the snoop filter) | `make test` (snoop_measure) |
+| snoop latency with data, in the snoop measurement | 14 cycles | 12 (11 without the snoop filter) | `make test` (snoop_measure) |
+| both snoop bounds on every snoop of every test | no violation | none, asserted in the pipeline checker | `make test` |
+| line and branch coverage of `rtl/` | 90% each | 99.8%, 99.1% | `make coverage` |
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
-| pipeline model, two accesses per run | no error | no error, 192,374 states | `make model` |
-| protocol model, three addresses | no error | no error, 5,681,879 states | `make model-full` |
-| cells and area after synthesis, macros included | reported | 157,453 cells, 3.61 mm² (86,574 of them are `sg13g2_buf_1` buffers, which global placement removes, leaving 70,879 cells) | `make synth` |
-| synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 201 checks passed, reset check 44 passed and 0 failed | `make gates` |
-| worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −5.90 ns (an earlier run of the flow gave −5.54 ns) | the flow's report after placement in `make pnr` |
-| worst hold slack after placement, before clock tree and hold repair | at least 0 ns | −0.22 ns | as above |
+| pipeline model, two accesses per run | no error | no error, 275,550 states | `make model` |
+| protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
+| seed soak, 50 seeds on five tests and three builds, 20,000-access streams | no failure | see `dv/soak/README.md` for the runs and their outcome | `make soak` |
+| cells and area after synthesis, macros included | reported | 161,290 cells, 3.67 mm² (88,683 of them are `sg13g2_buf_1` buffers, which global placement removes) | `make synth` |
+| synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
+| worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −2.14 ns (−5.90 ns before the bank and install handshakes were registered) | the flow's report after detailed placement in `make pnr` |
+| total negative setup slack after placement | reported | −1,435 ns (−4,700 ns before) | as above |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is not met | after placement the worst setup slack is −5.90 ns (best of two runs −5.54 ns). The failing paths run from the core request valid through the S0 way prediction into the per-bank arbiters, and from there into the victim copy and install write handshakes, the MSHR file's install sequencer and fill-buffer read enable. The fix is to take the copy and install handshakes off the same-cycle bank arbitration (an install write buffer in the arrays and a registered copy grant) |
-| `make pnr` has not been run to the end | floorplan, macro placement, power grid and placement have run; clock tree, routing and the routed checks have not |
+| 80 MHz is not met | after detailed placement the worst setup slack is −2.14 ns at the slow corner. Two path groups fail. The core request (valid 3.75 ns into the cycle) runs through the set select of the utag and state read, the utag compare and the bank select into the data bank's address and enable, arriving at 13.9 ns against 11.8 ns required. The tag macro output runs through the tag compare and the S1 decision into the merge and allocation flops of the MSHR entries (−2.08 ns). The bank install and copy handshakes, the fill buffer port B and the late answers are no longer on a failing path. The next steps are a shallower prediction path (one-hot utag match straight into the per-bank enable and row) and a registered S1 request to the MSHR file |
+| `make pnr` has not been run to the end | the layout of the whole block ran through placement only; clock tree, routing and the routed checks have not been run. The synthesized logic is about 72,600 cells without buffers, well above 40,000, and the clock tree step alone of an earlier run took over 40 minutes on a shared machine |
+| the flow reports one slack per check | the flow's reports give the worst setup and the worst hold path over both corners and name the corner, so `make synth` and `make pnr` cannot print a separate slack for the other corner |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
-| the pipeline model is small | `make model` runs it with two accesses per run; with three, the safety checks pass but the liveness check does not finish within five minutes |
-| one review case has no directed test | two partial-overlap loads back to back with a snoop between them (the second half of the first review's second finding) |
-| two mutants are waived | m002 and m027 in `dv/mutants/mutants.tsv`, each with its reason |
+| the pipeline model is small | `make model` runs it with two accesses per run. At that size an op to another line never passes a diverted op, so the replay-queue follow rule on one line is checked only by a larger copy run by hand (three accesses, safety only, no error), as `doc/pipeline_model.rst` describes |
+| the formal proofs have wall-clock limits | on a heavily loaded machine the victim buffer and MSHR file proofs can reach their 300 s limits, and a limit that is reached fails `make formal` |
+| one mutant is waived | m027 in `dv/mutants/mutants.tsv`, with its reason |
+| open store-drain slots are often lost | a store drain that bids for a slot left by the core is cancelled when the core sends a request in that slot after all, and the store buffer offers the entry again two cycles later. No target depends on it |
+| the clock-gate race is not reproduced | a difference in port traffic between gated and ungated clocks was once seen and could not be reproduced. `make test` now compares the cycle-stamped port traffic of a random mix, a flush, a power-down and wake and a reset in mid-traffic with the gates as designed, with the override set, and with a pass-through gate, and the three match |
