@@ -78,7 +78,7 @@ The figures of `make test`, `make coverage` and `make model` were measured on th
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
 | pipeline model, two accesses per run | no error | no error, 275,550 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
-| seed soak, 50 seeds on five tests and three builds, 20,000-access streams | no failure | see `dv/soak/README.md` for the runs and their outcome | `make soak` |
+| seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on the design before the pipeline changes, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
 | cells and area after synthesis, macros included | reported | 161,290 cells, 3.67 mm² (88,683 of them are `sg13g2_buf_1` buffers, which global placement removes) | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
 | worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −2.14 ns (−5.90 ns before the bank and install handshakes were registered) | the flow's report after detailed placement in `make pnr` |
