@@ -59,7 +59,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur
 
 `make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The Verilator build of the netlist takes 14 to 18 minutes with `JOBS=2` on a loaded machine. The flow's timing reports give the worst setup and hold path over both corners and name the corner it is at, so `make synth` and `make pnr` print one slack per check with its corner.
 
-Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
+A full `.ci/run` in a fresh clone took 30 minutes of wall time and 123 CPU minutes on an 8-core machine that was also running a soak with three simulations, so about an hour is expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
 
 ## Measured results
 
