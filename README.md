@@ -63,7 +63,7 @@ A full `.ci/run` in a fresh clone took 30 minutes of wall time and 123 CPU minut
 
 ## Measured results
 
-The figures of `make test`, `make coverage` and `make model` were measured on the design as it is in this repository. The synthesis, placement and gate-level figures come from a run of `make synth` and the flow's placement steps on an earlier state of the pipeline, which had the same bank, install and late-answer structure but not yet the last two pipeline changes (snoop announce at arrival, and the replay-queue follow rule on one line).
+The figures of `make test`, `make coverage`, `make model`, `make soak`, `make synth` and `make gates` were measured on the design as it is in this repository. The placement figures come from the flow's placement steps on an earlier state of the pipeline, which had the same bank, install and late-answer structure but not yet the last two pipeline changes (snoop announce at arrival, and the replay-queue follow rule on one line).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -79,7 +79,7 @@ The figures of `make test`, `make coverage` and `make model` were measured on th
 | pipeline model, two accesses per run | no error | no error, 275,550 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on the design before the pipeline changes, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
-| cells and area after synthesis, macros included | reported | 161,290 cells, 3.67 mm² (88,683 of them are `sg13g2_buf_1` buffers, which global placement removes) | `make synth` |
+| cells and area after synthesis, macros included | reported | 165,900 cells, 3.69 mm² (91,006 of them are buffers, which global placement removes) | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
 | worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −2.14 ns (−5.90 ns before the bank and install handshakes were registered) | the flow's report after detailed placement in `make pnr` |
 | total negative setup slack after placement | reported | −1,435 ns (−4,700 ns before) | as above |
@@ -89,7 +89,7 @@ The figures of `make test`, `make coverage` and `make model` were measured on th
 | Issue | Reason |
 |---|---|
 | 80 MHz is not met | after detailed placement the worst setup slack is −2.14 ns at the slow corner. Two path groups fail. The core request (valid 3.75 ns into the cycle) runs through the set select of the utag and state read, the utag compare and the bank select into the data bank's address and enable, arriving at 13.9 ns against 11.8 ns required. The tag macro output runs through the tag compare and the S1 decision into the merge and allocation flops of the MSHR entries (−2.08 ns). The bank install and copy handshakes, the fill buffer port B and the late answers are no longer on a failing path. The next steps are a shallower prediction path (one-hot utag match straight into the per-bank enable and row) and a registered S1 request to the MSHR file |
-| `make pnr` has not been run to the end | the layout of the whole block ran through placement only; clock tree, routing and the routed checks have not been run. The synthesized logic is about 72,600 cells without buffers, well above 40,000, and the clock tree step alone of an earlier run took over 40 minutes on a shared machine |
+| `make pnr` has not been run to the end | the layout of the whole block ran through placement only; clock tree, routing and the routed checks have not been run. The synthesized logic is about 74,900 cells without buffers, well above 40,000, and the clock tree step alone of an earlier run took over 40 minutes on a shared machine |
 | the flow reports one slack per check | the flow's reports give the worst setup and the worst hold path over both corners and name the corner, so `make synth` and `make pnr` cannot print a separate slack for the other corner |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
