@@ -226,3 +226,34 @@ A fourth review covered the follow rule of the replay queue, under which a core 
      - The design checks the store buffer first, and the table now lists both store buffer rows ahead of the merge.
      - ``review_store_before_merge`` (a covering store, a partly overlapping store and a second store to dword 3, accepted back to back or 2 or 3 cycles after the load, behind 0 to 2 older stores, the load's ReadShared leaving first in every round)
      - passes on all three builds
+
+Latency tests
+-------------
+
+These tests check the Latency section of the *Bushbaby-L1D interface specification* behind accesses that wait. Every hit in them carries the limit of 3 cycles. The core model of the testbench exempts a hit only when it was accepted in the cycle after a load or store to its line, ready was low in the next cycle, and, for a load, the older load answered first and after more than 3 cycles. Younger stores to the dwords of both loads check that neither load sees them. The tests run on the default and nofilter builds, and the Status column gives the result of a run of each test on both builds, not of a whole ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus
+     - Status
+   * - ``latency_merge_full``
+     - a load behind a miss with 4 merges, followed in the next cycle by a load of its line or a hit on another line
+     - passes
+   * - ``latency_partial_overlap``
+     - a load that partly overlaps a store buffer entry, followed in the next cycle by a hit on its line (exempt, held back in every round) or on another line
+     - passes
+   * - ``latency_store_wait``
+     - a second store to one dword moved 0 to 7 cycles behind the first, followed in the next cycle by a hit on its line or on another line, where the store waits for the drain of its entry at a gap of 1
+     - passes
+   * - ``latency_no_wait``
+     - a hit accepted in the cycle after a load that hits, a store to a dword with no entry, or a load that misses on its line while the hit is answered from a covering store buffer entry
+     - passes
+   * - ``latency_rewait_evict``
+     - a load that partly overlaps an entry held behind an older entry to a line in the victim buffer, with hits on its line sent in every cycle that ready allows, or once at an offset of 2 to 9 cycles
+     - fails, listed as known. Each hit accepted while the load waits is held behind it for 87 to 99 cycles
+   * - ``latency_rewait_no_mshr``
+     - the same load held behind an older entry that waits for a free MSHR while 8 misses wait for their Fills
+     - fails, listed as known. The hit accepted 4 cycles after the load is held for 134 to 147 cycles

@@ -26,6 +26,7 @@ class core_access;
   bit              final_check;
   int              max_latency;
   core_access      behind;
+  bit              ready_after;
   string           label;
 
   function new(core_op_e op = OP_LOAD, paddr_t addr = '0, strb_t strb = 8'hFF, data_t data = '0);
@@ -113,6 +114,9 @@ class core_model;
     // Take the response and check what completed
     if (vif.core_rsp_valid) receive(vif.core_rsp, now);
     retire();
+    // Note ready in the cycle after each acceptance
+    if (last_accepted != null && last_accepted.accept_cycle + 1 == now)
+      last_accepted.ready_after = vif.core_req_ready;
     while (stream_remaining != 0 && to_issue.size() < 4) begin
       stream_remaining--;
       random_access();
@@ -243,16 +247,20 @@ class core_model;
     access.behind = null;
   endfunction
 
-  // Exempt a hit from its latency limit when it was accepted right after an access to the same
-  // line that had to wait, because it then stays behind it (interface specification, Latency). A
-  // store shows no wait at the port, so a hit right behind a store to its line is always exempt.
+  // Exempt a hit from its latency limit only when it was accepted in the cycle after a load or
+  // store to its line that had to wait (interface specification, Latency). The wait is not seen
+  // at the ports, so it is inferred from two things it always causes. The waiting access moves
+  // into the replay queue, which keeps ready low in the cycle after the hit was accepted, and a
+  // waiting load answers after more than 3 cycles and ahead of the hit behind it. Ready can be
+  // low for other reasons as well, so a hit behind a store that did not wait can still be exempt.
   function bit waited_behind(core_access access, longint unsigned now);
     core_access older;
     older = access.behind;
     if (older == null || older.addr[39:6] != access.addr[39:6]) return 1'b0;
-    if (older.op != OP_LOAD) return 1'b1;
-    if (!older.done || older.rsp_cycle > now) return 1'b1;
-    return older.rsp_cycle - older.accept_cycle > 3;
+    if (older.op != OP_LOAD && older.op != OP_STORE) return 1'b0;
+    if (access.ready_after) return 1'b0;
+    if (older.op == OP_STORE) return 1'b1;
+    return older.done && older.rsp_cycle < now && older.rsp_cycle - older.accept_cycle > 3;
   endfunction
 
   // Check completed accesses in program order

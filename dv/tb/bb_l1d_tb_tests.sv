@@ -129,6 +129,12 @@ package bb_l1d_tb_tests_pkg;
         "review_requeue_order": review_requeue_order();
         "review_store_before_merge": review_store_before_merge();
         "review_follow_other_line": review_follow_other_line();
+        "latency_merge_full": latency_merge_full();
+        "latency_partial_overlap": latency_partial_overlap();
+        "latency_store_wait": latency_store_wait();
+        "latency_no_wait": latency_no_wait();
+        "latency_rewait_evict": latency_rewait_evict();
+        "latency_rewait_no_mshr": latency_rewait_no_mshr();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1596,5 +1602,6 @@ package bb_l1d_tb_tests_pkg;
     `include "bb_l1d_tb_review3.svh"
     `include "bb_l1d_tb_review4.svh"
     `include "bb_l1d_tb_races.svh"
+    `include "bb_l1d_tb_latency.svh"
   endclass
 endpackage
