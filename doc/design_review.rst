@@ -253,7 +253,7 @@ These tests check the Latency section of the *Bushbaby-L1D interface specificati
      - passes
    * - ``latency_rewait_evict``
      - a load that partly overlaps an entry held behind an older entry to a line in the victim buffer, with hits on its line sent in every cycle that ready allows, or once at an offset of 2 to 9 cycles
-     - fails, listed as known. Ready rises every third cycle of the wait, and each hit accepted then (4, 7 or 10 cycles after the load) is held behind it for 87 to 99 cycles
+     - fails, listed as known. The hits were accepted 4, 7 or 10 cycles after the load, where ready rose during the wait, and each was held behind it for 87 to 99 cycles
    * - ``latency_rewait_no_mshr``
      - the same load held behind an older entry that waits for a free MSHR while 8 misses wait for their Fills
      - fails, listed as known. The hit accepted 4 cycles after the load is held for 134 to 147 cycles
