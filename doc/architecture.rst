@@ -254,7 +254,7 @@ A core op, a replay-queue op or a store drain op to line L is decided in S1 as f
 Replay queue
 ~~~~~~~~~~~~
 
-A core op that has to wait moves into a two-entry replay queue and re-enters S0 from its head. A diverted op always enters at the head, ahead of what the queue already holds, so the queue keeps program order on each line but may hold two ops to different lines out of program order. The core op or replay-queue op that is in S0 in the same cycle moves into the queue behind it when it accesses the same line, or when it is an LR, SC, AMO or FENCE, so a younger op never overtakes an older one on the same line and every atomic stays ordered against every access. A replay-queue op that has to wait again therefore goes back ahead of the op that followed it. A load or store to another line goes on to S1. RVWMO lets accesses to different addresses take effect out of order, and a load that hits keeps its latency behind an access that waits. The accesses that an MSHR replays are kept in their MSHR and never use this queue.
+A core op that has to wait moves into a two-entry replay queue and re-enters S0 from its head. A diverted op always enters at the head, ahead of what the queue already holds, so the queue keeps program order on each line but may hold two ops to different lines out of program order. The core op or replay-queue op that is in S0 in the same cycle moves into the queue behind it when it accesses the same line, or when it is an LR, SC, AMO or FENCE, so a younger op never overtakes an older one on the same line and every atomic stays ordered against every access. A replay-queue op that has to wait again therefore goes back ahead of the op that followed it. The core port is closed in the cycle after a replay-queue op leaves S0, so the op that can follow it is never a core op: a core access is accepted only while the queue is empty, and a core load that hits is never held behind a replay-queue op that waits again. A load or store to another line goes on to S1. RVWMO lets accesses to different addresses take effect out of order, and a load that hits keeps its latency behind an access that waits. The accesses that an MSHR replays are kept in their MSHR and never use this queue.
 
 Core ready
 ~~~~~~~~~~

@@ -157,6 +157,7 @@ module bb_lsu
   logic                          s0_valid;
   pipe_op_t                      s0_op;
   logic                          s0_pred_read;
+  logic                          s0_same_line;
   logic                          s0_follow;
 
   // S1
@@ -306,9 +307,10 @@ module bb_lsu
 
   // A core op in S0 follows a diverted S1 op of its line into the queue, and so does every atomic
   // and FENCE, while an op to another line goes on past it
+  assign s0_same_line = addr_line(s0_op.access.addr) == addr_line(s1_op_q.access.addr);
   assign s0_follow = s1_divert && s0_valid &&
       ((s0_op.src == SRC_CORE) || (s0_op.src == SRC_REPLAY)) &&
-      ((addr_line(s0_op.access.addr) == addr_line(s1_op_q.access.addr)) || op_is_atomic(s0_op.access.op));
+      (s0_same_line || op_is_atomic(s0_op.access.op));
   assign s1_valid_d = s0_valid && !s0_follow;
 
   // The S1 flags and set copies below repeat fields of the S1 op. Each copy has its own
@@ -600,8 +602,10 @@ module bb_lsu
   end
 
   // Ready never looks at this cycle's request. A late answer waiting in the MSHR file closes
-  // the port for a cycle so that the answer reaches the response register.
-  assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !snp_lsu_op_valid_i &&
+  // the port for a cycle so that the answer reaches the response register. An op issued from
+  // the replay queue keeps the port closed in the next cycle, while S1 decides whether it waits
+  // again, so that no core op is accepted behind it and made to follow it back into the queue.
+  assign ready_d = !pwr_lsu_port_close_i && rq_empty_next && !rq_grant && !snp_lsu_op_valid_i &&
       !snp_lsu_op_soon_i && !mshr_lsu_op_valid_i && !mshr_lsu_rsp_pending_i && !sb_full &&
       !(s0_valid && s0_op.phased) && !s1_snoop_q && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
 
