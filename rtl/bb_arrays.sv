@@ -14,10 +14,10 @@ module bb_arrays
   input  tag_t            lsu_arr_tag_wr_tag_s0_i,
   output tag_t [WAYS-1:0] arr_lsu_tag_s1_o,
 
-  // Way prediction read
-  input  set_t              lsu_arr_pred_set_s0_i,
-  output utag_t  [WAYS-1:0] arr_lsu_pred_utag_s0_o,
-  output moesi_e [WAYS-1:0] arr_lsu_pred_state_s0_o,
+  // Way prediction lookup
+  input  set_t      lsu_arr_pred_set_s0_i,
+  input  utag_t     lsu_arr_pred_utag_s0_i,
+  output way_mask_t arr_lsu_pred_match_s0_o,
 
   // State and PLRU read
   input  set_t                lsu_arr_state_set_s1_i,
@@ -36,16 +36,17 @@ module bb_arrays
   input way_t   lsu_arr_plru_touch_way_s2_i,
 
   // Pipeline bank access
-  input  logic     lsu_arr_bank_rd_valid_i,
+  input  way_mask_t lsu_arr_bank_pred_rd_s0_i,
+  input  logic      lsu_arr_bank_phased_rd_s1_i,
   // verilator lint_off UNUSEDSIGNAL
   // The load flag is only probed by the testbench for its bank-enable count.
-  input  logic     lsu_arr_bank_rd_load_i,
+  input  logic      lsu_arr_bank_rd_load_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  bank_rd_t lsu_arr_bank_rd_i,
-  output data_t    arr_lsu_bank_rdata_o,
-  input  logic     lsu_arr_bank_wr_valid_i,
-  input  bank_wr_t lsu_arr_bank_wr_i,
-  output logic     arr_lsu_bank_wr_ready_o,
+  input  bank_rd_t  lsu_arr_bank_rd_i,
+  output data_t     arr_lsu_bank_rdata_o,
+  input  logic      lsu_arr_bank_wr_valid_i,
+  input  bank_wr_t  lsu_arr_bank_wr_i,
+  output logic      arr_lsu_bank_wr_ready_o,
 
   // Snoop burst
   input  logic       lsu_arr_snp_burst_valid_s1_i,
@@ -119,15 +120,6 @@ module bb_arrays
     return states;
   endfunction
 
-  function automatic way_utags_t utag_bypass(way_utags_t stored, logic hit, way_t way, utag_t utag);
-    way_utags_t utags;
-    utags = stored;
-    if (hit) begin
-      utags[way] = utag;
-    end
-    return utags;
-  endfunction
-
   // State, utag and PLRU flops
 
   way_states_t [SETS-1:0] state_q;
@@ -136,6 +128,10 @@ module bb_arrays
 
   logic                   pred_state_hit_s0;
   logic                   pred_utag_hit_s0;
+  way_mask_t [SETS-1:0]   pred_valid_all_s0;
+  way_mask_t              pred_valid_s0;
+  way_utags_t             pred_utags_s0;
+  logic                   pred_wr_valid_s0;
   logic                   lsu_state_hit_s1;
   logic                   snp_state_hit;
   logic                   plru_hit_s1;
@@ -179,21 +175,35 @@ module bb_arrays
   assign plru_hit_s1 = lsu_arr_plru_touch_s2_i &&
       (lsu_arr_plru_touch_set_s2_i == lsu_arr_state_set_s1_i);
 
+  // Decode the valid bit of every set and way ahead of the select
+  // The prediction set and utag arrive late from a core input. The state decode runs from flops
+  // before the 128:1 select, so only the utag compare follows it, and the utag fold runs beside
+  // the select. Comparing every set before the select was measured deeper, because the fold then
+  // sits in series with the compare.
+  for (genvar set = 0; set < SETS; set++) begin : g_pred_set
+    for (genvar way = 0; way < WAYS; way++) begin : g_pred_way
+      assign pred_valid_all_s0[set][way] = state_valid(state_q[set][way]);
+    end
+  end
+
+  assign pred_valid_s0 = pred_valid_all_s0[lsu_arr_pred_set_s0_i];
+  assign pred_utags_s0 = utag_q[lsu_arr_pred_set_s0_i];
+  assign pred_wr_valid_s0 = state_valid(lsu_arr_state_wr_state_s2_i);
+
+  // Apply this cycle's write per way after the select, then compare
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      logic  written;
+      logic  valid;
+      utag_t utag;
+      written = lsu_arr_state_wr_way_s2_i == way_t'(w);
+      valid   = (pred_state_hit_s0 && written) ? pred_wr_valid_s0 : pred_valid_s0[w];
+      utag    = (pred_utag_hit_s0 && written) ? lsu_arr_utag_wr_utag_s2_i : pred_utags_s0[w];
+      arr_lsu_pred_match_s0_o[w] = valid && (utag == lsu_arr_pred_utag_s0_i);
+    end
+  end
+
   // Read with this cycle's write applied
-  // The prediction set arrives late from a core input. Its compare with the write set runs
-  // beside the 128:1 mux, so only a 2:1 select per way follows the mux.
-  assign arr_lsu_pred_state_s0_o = state_bypass(
-    state_q[lsu_arr_pred_set_s0_i],
-    pred_state_hit_s0,
-    lsu_arr_state_wr_way_s2_i,
-    lsu_arr_state_wr_state_s2_i
-  );
-  assign arr_lsu_pred_utag_s0_o = utag_bypass(
-    utag_q[lsu_arr_pred_set_s0_i],
-    pred_utag_hit_s0,
-    lsu_arr_state_wr_way_s2_i,
-    lsu_arr_utag_wr_utag_s2_i
-  );
   assign arr_lsu_state_s1_o = state_bypass(
     state_q[lsu_arr_state_set_s1_i],
     lsu_state_hit_s1,
@@ -466,6 +476,7 @@ module bb_arrays
   // Bank arbitration
 
   way_mask_t bank_snp_rd_req;
+  way_mask_t bank_phased_rd_sel;
   way_mask_t bank_pipe_rd_sel;
   way_mask_t bank_pipe_wr_req;
   way_mask_t bank_fore_req;
@@ -474,19 +485,27 @@ module bb_arrays
   way_mask_t bank_pipe_wr_sel;
   way_mask_t bank_inst_sel;
   way_mask_t bank_copy_sel;
+  // Synthesis keeps these nets, so that the predicted read stays in the last gate of each
+  // macro control and is not merged back into the deeper logic in front of it.
+  (* keep *) way_mask_t bank_pred_rd_sel;
+  (* keep *) way_mask_t bank_early_req;
+  (* keep *) way_mask_t bank_early_we;
 
   // Decode the users of each bank
-  // The pipeline never reads the bank of a snoop burst, so its read takes the bank without a
-  // qualifier and keeps the fewest gates between the core request and the macro.
   for (genvar way = 0; way < WAYS; way++) begin : g_bank_req
     assign bank_snp_rd_req[way] = snp_rd_valid && (snp_rd_way == way_t'(way));
-    assign bank_pipe_rd_sel[way] = lsu_arr_bank_rd_valid_i &&
+    assign bank_phased_rd_sel[way] = lsu_arr_bank_phased_rd_s1_i &&
         (lsu_arr_bank_rd_i.way == way_t'(way));
     assign bank_pipe_wr_req[way] = lsu_arr_bank_wr_valid_i &&
         (lsu_arr_bank_wr_i.way == way_t'(way));
     assign bank_inst_req[way] = install_open && (install_head.way == way_t'(way));
     assign bank_copy_req[way] = copy_active_q && (copy_way_q == way_t'(way));
   end
+
+  // The predicted read is already one-hot per bank from S0. The pipeline never reads the bank
+  // of a snoop burst, so this read takes the bank without a qualifier.
+  assign bank_pred_rd_sel = lsu_arr_bank_pred_rd_s0_i;
+  assign bank_pipe_rd_sel = bank_phased_rd_sel | bank_pred_rd_sel;
 
   // Grant by fixed priority
   assign bank_fore_req = bank_snp_rd_req | bank_pipe_rd_sel | bank_pipe_wr_req;
@@ -501,37 +520,51 @@ module bb_arrays
   assign install_pop   = |bank_inst_sel;
   assign copy_rd_grant = |bank_copy_sel;
 
+  // Build each macro control without the predicted read
+  // The predicted read enters the enable, write enable and row in the last gate of each, so
+  // that the core request sees one gate between the prediction and the macro pins.
+  assign bank_early_req = bank_snp_rd_req | bank_phased_rd_sel | bank_pipe_wr_req |
+      bank_inst_req | bank_copy_req;
+  assign bank_early_we = (bank_pipe_wr_req | bank_inst_req) & ~bank_snp_rd_req &
+      ~bank_phased_rd_sel;
+
   // Data banks
 
   data_t [WAYS-1:0] bank_rdata;
   way_t             pipe_rd_way_q;
+  way_t             pipe_rd_way;
+  logic             pipe_rd_valid;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_bank
     logic      bank_req;
     logic      bank_we;
     bank_row_t bank_row;
+    (* keep *) bank_row_t bank_early_row;
     bank_row_t bank_back_row;
     data_t     bank_wdata;
     data_t     bank_wmask;
 
-    assign bank_req = bank_fore_req[way] || bank_inst_req[way] || bank_copy_req[way];
-    assign bank_we = bank_pipe_wr_sel[way] || bank_inst_sel[way];
+    assign bank_req = bank_pred_rd_sel[way] || bank_early_req[way];
+    assign bank_we  = bank_early_we[way] && !bank_pred_rd_sel[way];
 
     // Select the row of the background user from flops
     assign bank_back_row = bank_inst_req[way] ? install_head.row : copy_rd_row;
 
-    // Select the row of the granted user, the pipeline read last
+    // Select the row of the other users
     always_comb begin
-      if (bank_pipe_rd_sel[way]) begin
-        bank_row = lsu_arr_bank_rd_i.row;
+      if (bank_phased_rd_sel[way]) begin
+        bank_early_row = lsu_arr_bank_rd_i.row;
       end else if (bank_snp_rd_req[way]) begin
-        bank_row = snp_rd_row;
+        bank_early_row = snp_rd_row;
       end else if (bank_pipe_wr_req[way]) begin
-        bank_row = lsu_arr_bank_wr_i.row;
+        bank_early_row = lsu_arr_bank_wr_i.row;
       end else begin
-        bank_row = bank_back_row;
+        bank_early_row = bank_back_row;
       end
     end
+
+    // Give the predicted read the last level
+    assign bank_row = bank_pred_rd_sel[way] ? lsu_arr_bank_rd_i.row : bank_early_row;
 
     // Select the write data, an install with every byte
     always_comb begin
@@ -559,11 +592,23 @@ module bb_arrays
   end
 
   // Remember the way of the pipeline read
+  assign pipe_rd_valid = |bank_pipe_rd_sel;
+
+  // Encode the one-hot read
+  always_comb begin
+    pipe_rd_way = '0;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      if (bank_pipe_rd_sel[w]) begin
+        pipe_rd_way = pipe_rd_way | way_t'(w);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_rd_way_q <= '0;
-    end else if (lsu_arr_bank_rd_valid_i) begin
-      pipe_rd_way_q <= lsu_arr_bank_rd_i.way;
+    end else if (pipe_rd_valid) begin
+      pipe_rd_way_q <= pipe_rd_way;
     end
   end
 

@@ -15,19 +15,30 @@ module bb_arrays_checker
   input set_t lsu_arr_plru_touch_set_s2_i,
   input way_t lsu_arr_plru_touch_way_s2_i,
   input logic [SETS-1:0][PLRU_W-1:0] plru_q,
+  input set_t lsu_arr_state_wr_set_s2_i,
+  input way_t lsu_arr_state_wr_way_s2_i,
+  input moesi_e lsu_arr_state_wr_state_s2_i,
+  input utag_t lsu_arr_utag_wr_utag_s2_i,
+
+  // Way prediction lookup
+  input set_t                              lsu_arr_pred_set_s0_i,
+  input utag_t                             lsu_arr_pred_utag_s0_i,
+  input way_mask_t                         arr_lsu_pred_match_s0_o,
+  input moesi_e [SETS-1:0][WAYS-1:0]       state_q,
+  input utag_t  [SETS-1:0][WAYS-1:0]       utag_q,
 
   // Bank users
-  input logic      lsu_arr_bank_rd_valid_i,
+  input way_mask_t lsu_arr_bank_pred_rd_s0_i,
+  input logic      lsu_arr_bank_phased_rd_s1_i,
   input logic      lsu_arr_bank_rd_load_i,
-  input way_t      lsu_arr_bank_rd_way_i,
   input logic      lsu_arr_bank_wr_valid_i,
   input way_t      lsu_arr_bank_wr_way_i,
   input logic      arr_lsu_bank_wr_ready_o,
   input logic      lsu_arr_snoop_hold_i,
   input logic      snp_rd_valid,
-  input way_t      snp_rd_way,
   input way_mask_t bank_snp_rd_req,
   input way_mask_t bank_pipe_rd_sel,
+  input way_mask_t bank_early_we,
   input way_mask_t bank_pipe_wr_sel,
   input way_mask_t bank_inst_sel,
   input way_mask_t bank_copy_sel,
@@ -80,6 +91,7 @@ module bb_arrays_checker
   dword_t snp_beat_expect_q;
   dword_t copy_beat_expect_q;
   logic   plru_touched_q;
+  way_mask_t pred_match_expect;
   set_t   plru_touch_set_q;
   way_t   plru_touch_way_q;
 
@@ -141,6 +153,25 @@ module bb_arrays_checker
     end
   end
 
+  // Look up the prediction as stored, with this cycle's write applied
+  always_comb begin
+    moesi_e [WAYS-1:0] states;
+    utag_t  [WAYS-1:0] utags;
+    states = state_q[lsu_arr_pred_set_s0_i];
+    utags  = utag_q[lsu_arr_pred_set_s0_i];
+    if (lsu_arr_state_wr_set_s2_i == lsu_arr_pred_set_s0_i) begin
+      if (lsu_arr_state_wr_s2_i) begin
+        states[lsu_arr_state_wr_way_s2_i] = lsu_arr_state_wr_state_s2_i;
+      end
+      if (lsu_arr_utag_wr_s2_i) begin
+        utags[lsu_arr_state_wr_way_s2_i] = lsu_arr_utag_wr_utag_s2_i;
+      end
+    end
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      pred_match_expect[w] = state_valid(states[w]) && (utags[w] == lsu_arr_pred_utag_s0_i);
+    end
+  end
+
   // Disable the checks in reset
   // A net that is both an asynchronous reset and read in disable iff draws a SYNCASYNCNET lint
   // warning, so the checks read an inverted copy.
@@ -161,15 +192,25 @@ module bb_arrays_checker
   a_plru_away_from_touch :
   assert property (plru_touched_q |-> plru_victim(plru_q[plru_touch_set_q]) != plru_touch_way_q);
 
+  // Way prediction lookup
+  a_pred_match :
+  assert property (arr_lsu_pred_match_s0_o == pred_match_expect);
+
   // Pipeline bank access
   a_pipe_rd_one_bank :
   assert property ($onehot0(bank_pipe_rd_sel));
 
+  a_pipe_rd_one_source :
+  assert property (!(lsu_arr_bank_phased_rd_s1_i && (lsu_arr_bank_pred_rd_s0_i != '0)));
+
   a_pipe_rd_load :
-  assert property (lsu_arr_bank_rd_load_i |-> lsu_arr_bank_rd_valid_i);
+  assert property (lsu_arr_bank_rd_load_i |-> bank_pipe_rd_sel != '0);
 
   a_pipe_rd_no_snoop_bank :
-  assert property (lsu_arr_bank_rd_valid_i && snp_rd_valid |-> lsu_arr_bank_rd_way_i != snp_rd_way);
+  assert property ((bank_pipe_rd_sel & bank_snp_rd_req) == '0);
+
+  a_bank_we_granted :
+  assert property ((bank_early_we & ~lsu_arr_bank_pred_rd_s0_i) == (bank_pipe_wr_sel | bank_inst_sel));
 
   a_pipe_wr_done :
   assert property (lsu_arr_bank_wr_valid_i && arr_lsu_bank_wr_ready_o |->
@@ -243,17 +284,26 @@ bind bb_arrays bb_arrays_checker u_arrays_checker (
   .lsu_arr_plru_touch_set_s2_i (lsu_arr_plru_touch_set_s2_i),
   .lsu_arr_plru_touch_way_s2_i (lsu_arr_plru_touch_way_s2_i),
   .plru_q                      (plru_q),
-  .lsu_arr_bank_rd_valid_i     (lsu_arr_bank_rd_valid_i),
+  .lsu_arr_state_wr_set_s2_i   (lsu_arr_state_wr_set_s2_i),
+  .lsu_arr_state_wr_way_s2_i   (lsu_arr_state_wr_way_s2_i),
+  .lsu_arr_state_wr_state_s2_i (lsu_arr_state_wr_state_s2_i),
+  .lsu_arr_utag_wr_utag_s2_i   (lsu_arr_utag_wr_utag_s2_i),
+  .lsu_arr_pred_set_s0_i       (lsu_arr_pred_set_s0_i),
+  .lsu_arr_pred_utag_s0_i      (lsu_arr_pred_utag_s0_i),
+  .arr_lsu_pred_match_s0_o     (arr_lsu_pred_match_s0_o),
+  .state_q                     (state_q),
+  .utag_q                      (utag_q),
+  .lsu_arr_bank_pred_rd_s0_i   (lsu_arr_bank_pred_rd_s0_i),
+  .lsu_arr_bank_phased_rd_s1_i (lsu_arr_bank_phased_rd_s1_i),
   .lsu_arr_bank_rd_load_i      (lsu_arr_bank_rd_load_i),
-  .lsu_arr_bank_rd_way_i       (lsu_arr_bank_rd_i.way),
   .lsu_arr_bank_wr_valid_i     (lsu_arr_bank_wr_valid_i),
   .lsu_arr_bank_wr_way_i       (lsu_arr_bank_wr_i.way),
   .arr_lsu_bank_wr_ready_o     (arr_lsu_bank_wr_ready_o),
   .lsu_arr_snoop_hold_i        (lsu_arr_snoop_hold_i),
   .snp_rd_valid                (snp_rd_valid),
-  .snp_rd_way                  (snp_rd_way),
   .bank_snp_rd_req             (bank_snp_rd_req),
   .bank_pipe_rd_sel            (bank_pipe_rd_sel),
+  .bank_early_we               (bank_early_we),
   .bank_pipe_wr_sel            (bank_pipe_wr_sel),
   .bank_inst_sel               (bank_inst_sel),
   .bank_copy_sel               (bank_copy_sel),

@@ -72,8 +72,8 @@ module bb_l1d
   tag_t                       lsu_arr_tag_wr_tag_s0;
   tag_t          [  WAYS-1:0] arr_lsu_tag_s1;
   set_t                       lsu_arr_pred_set_s0;
-  utag_t         [  WAYS-1:0] arr_lsu_pred_utag_s0;
-  moesi_e        [  WAYS-1:0] arr_lsu_pred_state_s0;
+  utag_t                      lsu_arr_pred_utag_s0;
+  way_mask_t                  arr_lsu_pred_match_s0;
   set_t                       lsu_arr_state_set_s1;
   moesi_e        [  WAYS-1:0] arr_lsu_state_s1;
   logic          [PLRU_W-1:0] arr_lsu_plru_s1;
@@ -86,7 +86,8 @@ module bb_l1d
   logic                       lsu_arr_plru_touch_s2;
   set_t                       lsu_arr_plru_touch_set_s2;
   way_t                       lsu_arr_plru_touch_way_s2;
-  logic                       lsu_arr_bank_rd_valid;
+  way_mask_t                  lsu_arr_bank_pred_rd_s0;
+  logic                       lsu_arr_bank_phased_rd_s1;
   logic                       lsu_arr_bank_rd_load;
   bank_rd_t                   lsu_arr_bank_rd;
   data_t                      arr_lsu_bank_rdata;
@@ -362,8 +363,8 @@ module bb_l1d
       .lsu_arr_tag_wr_tag_s0_o      (lsu_arr_tag_wr_tag_s0),
       .arr_lsu_tag_s1_i             (arr_lsu_tag_s1),
       .lsu_arr_pred_set_s0_o        (lsu_arr_pred_set_s0),
-      .arr_lsu_pred_utag_s0_i       (arr_lsu_pred_utag_s0),
-      .arr_lsu_pred_state_s0_i      (arr_lsu_pred_state_s0),
+      .lsu_arr_pred_utag_s0_o       (lsu_arr_pred_utag_s0),
+      .arr_lsu_pred_match_s0_i      (arr_lsu_pred_match_s0),
       .lsu_arr_state_set_s1_o       (lsu_arr_state_set_s1),
       .arr_lsu_state_s1_i           (arr_lsu_state_s1),
       .arr_lsu_plru_s1_i            (arr_lsu_plru_s1),
@@ -376,7 +377,8 @@ module bb_l1d
       .lsu_arr_plru_touch_s2_o      (lsu_arr_plru_touch_s2),
       .lsu_arr_plru_touch_set_s2_o  (lsu_arr_plru_touch_set_s2),
       .lsu_arr_plru_touch_way_s2_o  (lsu_arr_plru_touch_way_s2),
-      .lsu_arr_bank_rd_valid_o      (lsu_arr_bank_rd_valid),
+      .lsu_arr_bank_pred_rd_s0_o    (lsu_arr_bank_pred_rd_s0),
+      .lsu_arr_bank_phased_rd_s1_o  (lsu_arr_bank_phased_rd_s1),
       .lsu_arr_bank_rd_load_o       (lsu_arr_bank_rd_load),
       .lsu_arr_bank_rd_o            (lsu_arr_bank_rd),
       .arr_lsu_bank_rdata_i         (arr_lsu_bank_rdata),
@@ -454,8 +456,8 @@ module bb_l1d
       .lsu_arr_tag_wr_tag_s0_i     (lsu_arr_tag_wr_tag_s0),
       .arr_lsu_tag_s1_o            (arr_lsu_tag_s1),
       .lsu_arr_pred_set_s0_i       (lsu_arr_pred_set_s0),
-      .arr_lsu_pred_utag_s0_o      (arr_lsu_pred_utag_s0),
-      .arr_lsu_pred_state_s0_o     (arr_lsu_pred_state_s0),
+      .lsu_arr_pred_utag_s0_i      (lsu_arr_pred_utag_s0),
+      .arr_lsu_pred_match_s0_o     (arr_lsu_pred_match_s0),
       .lsu_arr_state_set_s1_i      (lsu_arr_state_set_s1),
       .arr_lsu_state_s1_o          (arr_lsu_state_s1),
       .arr_lsu_plru_s1_o           (arr_lsu_plru_s1),
@@ -468,7 +470,8 @@ module bb_l1d
       .lsu_arr_plru_touch_s2_i     (lsu_arr_plru_touch_s2),
       .lsu_arr_plru_touch_set_s2_i (lsu_arr_plru_touch_set_s2),
       .lsu_arr_plru_touch_way_s2_i (lsu_arr_plru_touch_way_s2),
-      .lsu_arr_bank_rd_valid_i     (lsu_arr_bank_rd_valid),
+      .lsu_arr_bank_pred_rd_s0_i   (lsu_arr_bank_pred_rd_s0),
+      .lsu_arr_bank_phased_rd_s1_i (lsu_arr_bank_phased_rd_s1),
       .lsu_arr_bank_rd_load_i      (lsu_arr_bank_rd_load),
       .lsu_arr_bank_rd_i           (lsu_arr_bank_rd),
       .arr_lsu_bank_rdata_o        (arr_lsu_bank_rdata),

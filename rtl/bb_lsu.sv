@@ -18,30 +18,31 @@ module bb_lsu
     output core_rsp_t lsu_core_rsp_o,
 
     // Tags, prediction, state and PLRU
-    output logic                lsu_arr_tag_rd_s0_o,
-    output logic                lsu_arr_tag_wr_s0_o,
-    output set_t                lsu_arr_tag_set_s0_o,
-    output way_t                lsu_arr_tag_wr_way_s0_o,
-    output tag_t                lsu_arr_tag_wr_tag_s0_o,
-    input  tag_t   [  WAYS-1:0] arr_lsu_tag_s1_i,
-    output set_t                lsu_arr_pred_set_s0_o,
-    input  utag_t  [  WAYS-1:0] arr_lsu_pred_utag_s0_i,
-    input  moesi_e [  WAYS-1:0] arr_lsu_pred_state_s0_i,
-    output set_t                lsu_arr_state_set_s1_o,
-    input  moesi_e [  WAYS-1:0] arr_lsu_state_s1_i,
-    input  logic   [PLRU_W-1:0] arr_lsu_plru_s1_i,
-    output logic                lsu_arr_state_wr_s2_o,
-    output set_t                lsu_arr_state_wr_set_s2_o,
-    output way_t                lsu_arr_state_wr_way_s2_o,
-    output moesi_e              lsu_arr_state_wr_state_s2_o,
-    output logic                lsu_arr_utag_wr_s2_o,
-    output utag_t               lsu_arr_utag_wr_utag_s2_o,
-    output logic                lsu_arr_plru_touch_s2_o,
-    output set_t                lsu_arr_plru_touch_set_s2_o,
-    output way_t                lsu_arr_plru_touch_way_s2_o,
+    output logic                   lsu_arr_tag_rd_s0_o,
+    output logic                   lsu_arr_tag_wr_s0_o,
+    output set_t                   lsu_arr_tag_set_s0_o,
+    output way_t                   lsu_arr_tag_wr_way_s0_o,
+    output tag_t                   lsu_arr_tag_wr_tag_s0_o,
+    input  tag_t      [  WAYS-1:0] arr_lsu_tag_s1_i,
+    output set_t                   lsu_arr_pred_set_s0_o,
+    output utag_t                  lsu_arr_pred_utag_s0_o,
+    input  way_mask_t              arr_lsu_pred_match_s0_i,
+    output set_t                   lsu_arr_state_set_s1_o,
+    input  moesi_e    [  WAYS-1:0] arr_lsu_state_s1_i,
+    input  logic      [PLRU_W-1:0] arr_lsu_plru_s1_i,
+    output logic                   lsu_arr_state_wr_s2_o,
+    output set_t                   lsu_arr_state_wr_set_s2_o,
+    output way_t                   lsu_arr_state_wr_way_s2_o,
+    output moesi_e                 lsu_arr_state_wr_state_s2_o,
+    output logic                   lsu_arr_utag_wr_s2_o,
+    output utag_t                  lsu_arr_utag_wr_utag_s2_o,
+    output logic                   lsu_arr_plru_touch_s2_o,
+    output set_t                   lsu_arr_plru_touch_set_s2_o,
+    output way_t                   lsu_arr_plru_touch_way_s2_o,
 
     // Data banks
-    output logic       lsu_arr_bank_rd_valid_o,
+    output way_mask_t  lsu_arr_bank_pred_rd_s0_o,
+    output logic       lsu_arr_bank_phased_rd_s1_o,
     output logic       lsu_arr_bank_rd_load_o,
     output bank_rd_t   lsu_arr_bank_rd_o,
     input  data_t      arr_lsu_bank_rdata_i,
@@ -209,7 +210,9 @@ module bb_lsu
   // Port control
   logic                          ready_d;
   logic                          ready_q;
-  logic                          ready_n_q;
+  logic                          ready_n_set_q;
+  logic                          ready_n_tag_q;
+  logic                          ready_n_load_q;
   logic                          core_seen_q;
   logic                          snoop_hold_q;
   logic                          snoop_soon_q;
@@ -236,66 +239,69 @@ module bb_lsu
       .AMO_EN         (AMO_EN),
       .SNOOP_FILTER_EN(SNOOP_FILTER_EN)
   ) u_s0 (
-      .ready_i                 (ready_q),
-      .ready_n_i               (ready_n_q),
-      .core_seen_i             (core_seen_q),
-      .core_lsu_req_valid_i    (core_lsu_req_valid_i),
-      .core_lsu_req_i          (core_lsu_req_i),
-      .snp_lsu_op_valid_i      (snp_lsu_op_valid_i),
-      .snp_lsu_op_i            (snp_lsu_op_i),
-      .snp_soon_i              (snoop_soon_q),
-      .lsu_snp_op_ready_o      (snp_grant),
-      .mshr_lsu_op_valid_i     (mshr_lsu_op_valid_i),
-      .mshr_lsu_op_i           (mshr_lsu_op_i),
-      .lsu_mshr_op_ready_o     (mshr_grant),
-      .mshr_lsu_core_busy_i    (mshr_lsu_core_busy_i),
-      .mshr_lsu_empty_i        (mshr_lsu_empty_i),
-      .pwr_lsu_flush_valid_i   (pwr_lsu_flush_valid_i),
-      .pwr_lsu_flush_set_i     (pwr_lsu_flush_set_i),
-      .lsu_pwr_flush_ready_o   (flush_grant),
-      .rq_head_valid_i         (rq_head_valid),
-      .rq_head_i               (rq_head),
-      .rq_hold_i               (rq_hold_q),
-      .rq_pop_o                (rq_grant),
-      .sb_drain_valid_i        (sb_drain_valid),
-      .sb_drain_addr_i         (sb_drain_addr),
-      .sb_drain_data_i         (sb_drain_data),
-      .sb_drain_strb_i         (sb_drain_strb),
-      .sb_empty_i              (sb_empty),
-      .sb_full_i               (sb_full),
-      .sb_drain_issue_o        (sb_drain_issue),
-      .sb_drain_lost_o         (sb_drain_lost),
-      .s1_valid_i              (s1_valid_q),
-      .s1_op_i                 (s1_op_q),
-      .s1_snoop_i              (s1_snoop_q),
-      .s1_phased_i             (s1_phased_q),
-      .s1_install_i            (s1_install_q),
-      .s1_rd_i                 (s1_rd),
-      .s1_hit_way_i            (s1_hit_way),
-      .s2_amo_i                (s2_ctl_q.amo),
-      .s3_valid_i              (s3_valid_q),
-      .wr_valid_i              (wr_valid_q),
-      .wr_i                    (wr_q),
-      .wr_line_i               (wr_line),
-      .arr_lsu_snp_burst_busy_i(arr_lsu_snp_burst_busy_i),
-      .lsu_arr_tag_rd_s0_o     (lsu_arr_tag_rd_s0_o),
-      .lsu_arr_tag_wr_s0_o     (lsu_arr_tag_wr_s0_o),
-      .lsu_arr_tag_set_s0_o    (lsu_arr_tag_set_s0_o),
-      .lsu_arr_tag_wr_way_s0_o (lsu_arr_tag_wr_way_s0_o),
-      .lsu_arr_tag_wr_tag_s0_o (lsu_arr_tag_wr_tag_s0_o),
-      .lsu_arr_pred_set_s0_o   (lsu_arr_pred_set_s0_o),
-      .arr_lsu_pred_utag_s0_i  (arr_lsu_pred_utag_s0_i),
-      .arr_lsu_pred_state_s0_i (arr_lsu_pred_state_s0_i),
-      .lsu_snp_dtag_wr_valid_o (lsu_snp_dtag_wr_valid_o),
-      .lsu_snp_dtag_wr_o       (lsu_snp_dtag_wr_o),
-      .lsu_arr_bank_rd_valid_o (lsu_arr_bank_rd_valid_o),
-      .lsu_arr_bank_rd_load_o  (lsu_arr_bank_rd_load_o),
-      .lsu_arr_bank_rd_o       (lsu_arr_bank_rd_o),
-      .core_fire_o             (core_fire),
-      .drain_s0_o              (sb_grant),
-      .s0_valid_o              (s0_valid),
-      .s0_op_o                 (s0_op),
-      .s0_pred_read_o          (s0_pred_read)
+      .ready_i                    (ready_q),
+      .ready_n_set_i              (ready_n_set_q),
+      .ready_n_tag_i              (ready_n_tag_q),
+      .ready_n_load_i             (ready_n_load_q),
+      .core_seen_i                (core_seen_q),
+      .core_lsu_req_valid_i       (core_lsu_req_valid_i),
+      .core_lsu_req_i             (core_lsu_req_i),
+      .snp_lsu_op_valid_i         (snp_lsu_op_valid_i),
+      .snp_lsu_op_i               (snp_lsu_op_i),
+      .snp_soon_i                 (snoop_soon_q),
+      .lsu_snp_op_ready_o         (snp_grant),
+      .mshr_lsu_op_valid_i        (mshr_lsu_op_valid_i),
+      .mshr_lsu_op_i              (mshr_lsu_op_i),
+      .lsu_mshr_op_ready_o        (mshr_grant),
+      .mshr_lsu_core_busy_i       (mshr_lsu_core_busy_i),
+      .mshr_lsu_empty_i           (mshr_lsu_empty_i),
+      .pwr_lsu_flush_valid_i      (pwr_lsu_flush_valid_i),
+      .pwr_lsu_flush_set_i        (pwr_lsu_flush_set_i),
+      .lsu_pwr_flush_ready_o      (flush_grant),
+      .rq_head_valid_i            (rq_head_valid),
+      .rq_head_i                  (rq_head),
+      .rq_hold_i                  (rq_hold_q),
+      .rq_pop_o                   (rq_grant),
+      .sb_drain_valid_i           (sb_drain_valid),
+      .sb_drain_addr_i            (sb_drain_addr),
+      .sb_drain_data_i            (sb_drain_data),
+      .sb_drain_strb_i            (sb_drain_strb),
+      .sb_empty_i                 (sb_empty),
+      .sb_full_i                  (sb_full),
+      .sb_drain_issue_o           (sb_drain_issue),
+      .sb_drain_lost_o            (sb_drain_lost),
+      .s1_valid_i                 (s1_valid_q),
+      .s1_op_i                    (s1_op_q),
+      .s1_snoop_i                 (s1_snoop_q),
+      .s1_phased_i                (s1_phased_q),
+      .s1_install_i               (s1_install_q),
+      .s1_rd_i                    (s1_rd),
+      .s1_hit_way_i               (s1_hit_way),
+      .s2_amo_i                   (s2_ctl_q.amo),
+      .s3_valid_i                 (s3_valid_q),
+      .wr_valid_i                 (wr_valid_q),
+      .wr_i                       (wr_q),
+      .wr_line_i                  (wr_line),
+      .arr_lsu_snp_burst_busy_i   (arr_lsu_snp_burst_busy_i),
+      .lsu_arr_tag_rd_s0_o        (lsu_arr_tag_rd_s0_o),
+      .lsu_arr_tag_wr_s0_o        (lsu_arr_tag_wr_s0_o),
+      .lsu_arr_tag_set_s0_o       (lsu_arr_tag_set_s0_o),
+      .lsu_arr_tag_wr_way_s0_o    (lsu_arr_tag_wr_way_s0_o),
+      .lsu_arr_tag_wr_tag_s0_o    (lsu_arr_tag_wr_tag_s0_o),
+      .lsu_arr_pred_set_s0_o      (lsu_arr_pred_set_s0_o),
+      .lsu_arr_pred_utag_s0_o     (lsu_arr_pred_utag_s0_o),
+      .arr_lsu_pred_match_s0_i    (arr_lsu_pred_match_s0_i),
+      .lsu_snp_dtag_wr_valid_o    (lsu_snp_dtag_wr_valid_o),
+      .lsu_snp_dtag_wr_o          (lsu_snp_dtag_wr_o),
+      .lsu_arr_bank_pred_rd_s0_o  (lsu_arr_bank_pred_rd_s0_o),
+      .lsu_arr_bank_phased_rd_s1_o(lsu_arr_bank_phased_rd_s1_o),
+      .lsu_arr_bank_rd_load_o     (lsu_arr_bank_rd_load_o),
+      .lsu_arr_bank_rd_o          (lsu_arr_bank_rd_o),
+      .core_fire_o                (core_fire),
+      .drain_s0_o                 (sb_grant),
+      .s0_valid_o                 (s0_valid),
+      .s0_op_o                    (s0_op),
+      .s0_pred_read_o             (s0_pred_read)
   );
 
   assign lsu_snp_op_ready_o = snp_grant;
@@ -308,7 +314,13 @@ module bb_lsu
   // and FENCE, while an op to another line goes on past it
   assign s0_follow = s1_divert && s0_valid &&
       ((s0_op.src == SRC_CORE) || (s0_op.src == SRC_REPLAY)) &&
-      ((addr_line(s0_op.access.addr) == addr_line(s1_op_q.access.addr)) || op_is_atomic(s0_op.access.op));
+      ((addr_line(
+      s0_op.access.addr
+  ) == addr_line(
+      s1_op_q.access.addr
+  )) || op_is_atomic(
+      s0_op.access.op
+  ));
   assign s1_valid_d = s0_valid && !s0_follow;
 
   // The S1 flags and set copies below repeat fields of the S1 op. Each copy has its own
@@ -605,18 +617,32 @@ module bb_lsu
       !snp_lsu_op_soon_i && !mshr_lsu_op_valid_i && !mshr_lsu_rsp_pending_i && !sb_full &&
       !(s0_valid && s0_op.phased) && !s1_snoop_q && !arr_lsu_snp_burst_busy_i && !atomic_busy_d;
 
-  // Keep an inverted copy of ready for the prediction select, and remember whether the core
-  // sent anything, which decides whether a drain may bid for an open slot. The copy is inverted
-  // so that synthesis does not merge it with the ready flop.
+  // Register ready, and remember whether the core sent anything, which decides whether a drain
+  // may bid for an open slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q     <= 1'b0;
-      ready_n_q   <= 1'b1;
       core_seen_q <= 1'b0;
     end else begin
       ready_q     <= ready_d;
-      ready_n_q   <= !ready_d;
       core_seen_q <= core_lsu_req_valid_i;
+    end
+  end
+
+  // Keep inverted copies of ready for the prediction select
+  // The set select, the tag select and the load flag each get their own copy to split the
+  // fanout on the prediction path. The copies are inverted so that synthesis does not merge them
+  // with the ready flop, and the keep attribute stops it merging them with each other.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_n_set_q  <= 1'b1;
+      ready_n_tag_q  <= 1'b1;
+      ready_n_load_q <= 1'b1;
+    end else begin
+      ready_n_set_q  <= !ready_d;
+      ready_n_tag_q  <= !ready_d;
+      ready_n_load_q <= !ready_d;
     end
   end
 
@@ -665,7 +691,7 @@ module bb_lsu
     events_d.load_hit       = s1_load_hit;
     events_d.miss           = s1_alloc;
     events_d.phased_load    = s1_rd && (s1_access.op == OP_LOAD);
-    events_d.load_bank_read = lsu_arr_bank_rd_valid_o && lsu_arr_bank_rd_load_o;
+    events_d.load_bank_read = lsu_arr_bank_rd_load_o;
     errors_d                = '0;
     errors_d.store_strobe   = s1_store_strobe_err;
   end

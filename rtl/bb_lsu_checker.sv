@@ -17,7 +17,8 @@ module bb_lsu_checker
     input core_rsp_t     lsu_core_rsp_o,
     input logic          lsu_arr_tag_rd_s0_o,
     input logic          lsu_arr_tag_wr_s0_o,
-    input logic          lsu_arr_bank_rd_valid_o,
+    input way_mask_t     lsu_arr_bank_pred_rd_s0_o,
+    input logic          lsu_arr_bank_phased_rd_s1_o,
     input logic          lsu_arr_bank_wr_valid_o,
     input bank_wr_t      lsu_arr_bank_wr_o,
     input logic          arr_lsu_bank_wr_ready_i,
@@ -45,8 +46,11 @@ module bb_lsu_checker
     input set_t          lsu_arr_state_set_s1_o,
 
     // Pipeline state
-    input logic                                   ready_n_q,
+    input logic                                   ready_n_set_q,
+    input logic                                   ready_n_tag_q,
+    input logic                                   ready_n_load_q,
     input logic                                   s0_pred_read,
+    input pipe_op_t                               s0_op,
     input logic                                   s0_follow,
     input logic                                   core_fire,
     input logic      [                       5:0] s0_grants,
@@ -193,7 +197,10 @@ module bb_lsu_checker
 
   // Copies of the ready and S1 flops
   a_ready_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_n_q == !lsu_core_req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (ready_n_set_q == !lsu_core_req_ready_o) &&
+                   (ready_n_tag_q == !lsu_core_req_ready_o) &&
+                   (ready_n_load_q == !lsu_core_req_ready_o));
 
   a_s1_snoop_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -373,7 +380,20 @@ module bb_lsu_checker
 
   a_no_read_under_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (lsu_arr_snp_burst_valid_s1_o || arr_lsu_snp_burst_busy_i) |-> !lsu_arr_bank_rd_valid_o);
+                   (lsu_arr_snp_burst_valid_s1_o || arr_lsu_snp_burst_busy_i) |->
+                   !lsu_arr_bank_phased_rd_s1_o && (lsu_arr_bank_pred_rd_s0_o == '0));
+
+  a_pred_read_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      lsu_arr_bank_pred_rd_s0_o
+  ) && (s0_pred_read == (lsu_arr_bank_pred_rd_s0_o != '0)));
+
+  a_pred_read_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s0_pred_read |-> lsu_arr_bank_pred_rd_s0_o[s0_op.pred_way]);
+
+  a_phased_read_phased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_rd |-> s1_phased_q);
 
   a_burst_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -443,7 +463,8 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .lsu_core_rsp_o(lsu_core_rsp_o),
     .lsu_arr_tag_rd_s0_o(lsu_arr_tag_rd_s0_o),
     .lsu_arr_tag_wr_s0_o(lsu_arr_tag_wr_s0_o),
-    .lsu_arr_bank_rd_valid_o(lsu_arr_bank_rd_valid_o),
+    .lsu_arr_bank_pred_rd_s0_o(lsu_arr_bank_pred_rd_s0_o),
+    .lsu_arr_bank_phased_rd_s1_o(lsu_arr_bank_phased_rd_s1_o),
     .lsu_arr_bank_wr_valid_o(lsu_arr_bank_wr_valid_o),
     .lsu_arr_bank_wr_o(lsu_arr_bank_wr_o),
     .arr_lsu_bank_wr_ready_i(arr_lsu_bank_wr_ready_i),
@@ -469,8 +490,11 @@ bind bb_lsu bb_lsu_checker u_bb_lsu_checker (
     .lsu_arr_snoop_hold_o(lsu_arr_snoop_hold_o),
     .mshr_lsu_rsp_pending_i(mshr_lsu_rsp_pending_i),
     .lsu_arr_state_set_s1_o(lsu_arr_state_set_s1_o),
-    .ready_n_q(ready_n_q),
+    .ready_n_set_q(ready_n_set_q),
+    .ready_n_tag_q(ready_n_tag_q),
+    .ready_n_load_q(ready_n_load_q),
     .s0_pred_read(s0_pred_read),
+    .s0_op(s0_op),
     .s0_follow(s0_follow),
     .core_fire(core_fire),
     .s0_grants({flush_grant, sb_grant, rq_grant, mshr_grant, snp_grant, core_fire}),

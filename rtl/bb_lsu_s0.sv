@@ -9,7 +9,9 @@ module bb_lsu_s0
 ) (
     // Port control flops
     input logic ready_i,
-    input logic ready_n_i,
+    input logic ready_n_set_i,
+    input logic ready_n_tag_i,
+    input logic ready_n_load_i,
     input logic core_seen_i,
 
     // Core port
@@ -78,21 +80,22 @@ module bb_lsu_s0
     input logic       arr_lsu_snp_burst_busy_i,
 
     // Tags and prediction
-    output logic                lsu_arr_tag_rd_s0_o,
-    output logic                lsu_arr_tag_wr_s0_o,
-    output set_t                lsu_arr_tag_set_s0_o,
-    output way_t                lsu_arr_tag_wr_way_s0_o,
-    output tag_t                lsu_arr_tag_wr_tag_s0_o,
-    output set_t                lsu_arr_pred_set_s0_o,
-    input  utag_t    [WAYS-1:0] arr_lsu_pred_utag_s0_i,
-    input  moesi_e   [WAYS-1:0] arr_lsu_pred_state_s0_i,
-    output logic                lsu_snp_dtag_wr_valid_o,
-    output dtag_wr_t            lsu_snp_dtag_wr_o,
+    output logic      lsu_arr_tag_rd_s0_o,
+    output logic      lsu_arr_tag_wr_s0_o,
+    output set_t      lsu_arr_tag_set_s0_o,
+    output way_t      lsu_arr_tag_wr_way_s0_o,
+    output tag_t      lsu_arr_tag_wr_tag_s0_o,
+    output set_t      lsu_arr_pred_set_s0_o,
+    output utag_t     lsu_arr_pred_utag_s0_o,
+    input  way_mask_t arr_lsu_pred_match_s0_i,
+    output logic      lsu_snp_dtag_wr_valid_o,
+    output dtag_wr_t  lsu_snp_dtag_wr_o,
 
     // Bank read
-    output logic     lsu_arr_bank_rd_valid_o,
-    output logic     lsu_arr_bank_rd_load_o,
-    output bank_rd_t lsu_arr_bank_rd_o,
+    output way_mask_t lsu_arr_bank_pred_rd_s0_o,
+    output logic      lsu_arr_bank_phased_rd_s1_o,
+    output logic      lsu_arr_bank_rd_load_o,
+    output bank_rd_t  lsu_arr_bank_rd_o,
 
     // S0 op
     output logic     core_fire_o,
@@ -102,53 +105,53 @@ module bb_lsu_s0
     output logic     s0_pred_read_o
 );
 
-  logic                  s1_writer;
-  logic                  s1_store_writer;
-  logic                  read_block;
-  logic                  wr_busy_soon;
-  line_addr_t            snp_line;
-  logic                  snp_wr_set_way;
-  logic                  snp_wr_match;
-  logic                  snp_ok;
-  logic                  lower_turn;
-  logic                  mshr_writer;
-  logic                  mshr_ok;
-  logic                  rq_atomic;
-  logic                  rq_writer;
-  logic                  rq_ok;
-  logic                  sb_force;
-  logic                  sb_ok;
+  logic       s1_writer;
+  logic       s1_store_writer;
+  logic       read_block;
+  logic       wr_busy_soon;
+  line_addr_t snp_line;
+  logic       snp_wr_set_way;
+  logic       snp_wr_match;
+  logic       snp_ok;
+  logic       lower_turn;
+  logic       mshr_writer;
+  logic       mshr_ok;
+  logic       rq_atomic;
+  logic       rq_writer;
+  logic       rq_ok;
+  logic       sb_force;
+  logic       sb_ok;
 
-  logic                  snp_grant;
-  logic                  mshr_grant;
-  logic                  rq_grant;
-  logic                  sb_grant_closed;
-  logic                  sb_grant_open;
-  logic                  flush_grant;
+  logic       snp_grant;
+  logic       mshr_grant;
+  logic       rq_grant;
+  logic       sb_grant_closed;
+  logic       sb_grant_open;
+  logic       flush_grant;
 
-  access_t               core_access;
-  pipe_op_t              core_op;
-  pipe_op_t              drain_op;
-  pipe_op_t              other_op;
-  pipe_op_t              s0_base;
-  logic                  s0_core;
-  logic                  s0_access;
-  logic                  s0_bad_strb;
-  set_t                  s0_set;
+  access_t    core_access;
+  pipe_op_t   core_op;
+  pipe_op_t   drain_op;
+  pipe_op_t   other_op;
+  pipe_op_t   s0_base;
+  logic       s0_core;
+  logic       s0_access;
+  logic       s0_bad_strb;
+  set_t       s0_set;
 
-  logic                  core_load;
-  logic                  other_load;
-  logic                  pred_load;
-  paddr_t                other_pred_addr;
-  paddr_t                pred_addr;
-  set_t                  pred_set;
-  utag_t                 pred_utag;
-  logic       [WAYS-1:0] pred_match;
-  logic       [WAYS-1:0] pred_alone;
-  logic                  pred_one;
-  logic                  pred_many;
-  way_t                  pred_way;
-  logic                  pred_read;
+  logic       core_load;
+  logic       other_load;
+  logic       pred_load;
+  paddr_t     other_pred_addr;
+  set_t       pred_set;
+  tag_t       pred_tag;
+  dword_t     pred_dword;
+  way_mask_t  pred_match;
+  way_mask_t  pred_alone;
+  logic       pred_one;
+  logic       pred_many;
+  way_t       pred_way;
+  logic       pred_read;
 
   // Stage state seen by the sources
 
@@ -332,7 +335,8 @@ module bb_lsu_s0
   // S0 way prediction
 
   // Only a core load predicts while ready is high, and only a replay load while it is low, so
-  // the inverted ready flop picks the address and the load flag on their own.
+  // the inverted ready flops pick the address and the load flag on their own. Each group of
+  // consumers has its own copy of the flop to keep its fanout off the prediction path.
   assign core_load = core_lsu_req_valid_i && (core_lsu_req_i.op == OP_LOAD) &&
       (core_lsu_req_i.strb != '0);
   assign other_load = (mshr_grant && (mshr_lsu_op_i.kind == MOP_REPLAY) &&
@@ -340,17 +344,11 @@ module bb_lsu_s0
       (rq_grant && (rq_head_i.op == OP_LOAD) && (rq_head_i.strb != '0));
   assign other_pred_addr = mshr_lsu_op_valid_i ? mshr_lsu_op_i.access.addr : rq_head_i.addr;
 
-  assign pred_load = ready_n_i ? other_load : core_load;
-  assign pred_addr = ready_n_i ? other_pred_addr : core_lsu_req_i.addr;
-  assign pred_set = addr_set(pred_addr);
-  assign pred_utag = tag_utag(addr_tag(pred_addr));
-
-  always_comb begin
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      pred_match[w] = state_valid(arr_lsu_pred_state_s0_i[w]) &&
-          (arr_lsu_pred_utag_s0_i[w] == pred_utag);
-    end
-  end
+  assign pred_load = ready_n_load_i ? other_load : core_load;
+  assign pred_set = ready_n_set_i ? addr_set(other_pred_addr) : addr_set(core_lsu_req_i.addr);
+  assign pred_dword = ready_n_set_i ? addr_dword(other_pred_addr) : addr_dword(core_lsu_req_i.addr);
+  assign pred_tag = ready_n_tag_i ? addr_tag(other_pred_addr) : addr_tag(core_lsu_req_i.addr);
+  assign pred_match = arr_lsu_pred_match_s0_i;
 
   // Find a single match
   always_comb begin
@@ -367,6 +365,7 @@ module bb_lsu_s0
   assign pred_one  = |pred_alone;
   assign pred_many = |pred_match && !pred_one;
 
+  // Encode the way for S1
   always_comb begin
     pred_way = '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
@@ -379,6 +378,7 @@ module bb_lsu_s0
   assign pred_read = pred_load && pred_one;
   assign s0_pred_read_o = pred_read;
   assign lsu_arr_pred_set_s0_o = pred_set;
+  assign lsu_arr_pred_utag_s0_o = tag_utag(pred_tag);
 
   // S0 tag access
 
@@ -423,15 +423,21 @@ module bb_lsu_s0
 
   // Bank read, one per cycle from S1 or S0
 
-  // A phased op in S1 keeps every predicted read out of S0, so the two enables are simply ORed
-  // and the S1 phased flop selects the address
-  assign lsu_arr_bank_rd_valid_o = s1_rd_i || pred_read;
-  assign lsu_arr_bank_rd_o = s1_phased_i ?
-      '{
-          way: s1_hit_way_i,
-          row: {addr_set(s1_op_i.access.addr), addr_dword(s1_op_i.access.addr)}
-      } :
-      '{way: pred_way, row: {pred_set, addr_dword(pred_addr)}};
+  // A phased op in S1 keeps every predicted read out of S0. The predicted read leaves as a
+  // one-hot mask beside the phased read, and the S1 phased flop selects the row of both.
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      lsu_arr_bank_pred_rd_s0_o[w] = pred_load && pred_alone[w];
+    end
+  end
+
+  assign lsu_arr_bank_phased_rd_s1_o = s1_rd_i;
+  assign lsu_arr_bank_rd_o.way = s1_hit_way_i;
+  assign lsu_arr_bank_rd_o.row = s1_phased_i ? {addr_set(
+      s1_op_i.access.addr
+  ), addr_dword(
+      s1_op_i.access.addr
+  )} : {pred_set, pred_dword};
   assign lsu_arr_bank_rd_load_o = (s1_rd_i && (s1_op_i.access.op == OP_LOAD)) || pred_read;
 
 endmodule
