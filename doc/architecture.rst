@@ -121,7 +121,7 @@ A 40-bit address is split as given under Addresses in the *Bushbaby-L1D interfac
 
 A line is valid when its state is not ``ST_I``. Tags are written only by an install, so an invalidation or an eviction writes only the state flops. The utag flops need no reset because they are read only for valid ways. No RAM is initialised, and in simulation a read of a location never written returns X.
 
-The state array is a flop array because it has three readers in one cycle: the way prediction of S0, the lookup of S1 and the snoop controller. Each reader gets the stored state with the state write of the same cycle already applied. A reader in the same cycle as an S2 write therefore sees the new state, and no bypass is needed in the units.
+The state array is a flop array because it has three readers in one cycle: the way prediction of S0, the lookup of S1 and the snoop controller. The way prediction reads only a valid bit per way, which is decoded from the state flops of every set ahead of its read mux. Each reader gets the stored state with the state write of the same cycle already applied. A reader in the same cycle as an S2 write therefore sees the new state, and no bypass is needed in the units.
 
 The PLRU tree of a set has 3 bits.
 
@@ -180,10 +180,10 @@ The core's valid and request arrive 3.75 ns into the cycle. They drive only the 
      - the requests of every source above and ``pwr_lsu_flush_valid_i``
    * - tag and duplicate tag write of an install
      - the MSHR op grant and the MSHR op
-   * - prediction set and load flag
-     - a copy of the ready flop, then the core request (ready high), or the MSHR op valid, the MSHR op and the queue head (ready low)
+   * - prediction set, utag and load flag
+     - the copies of the ready flop, then the core request (ready high), or the MSHR op valid, the MSHR op and the queue head (ready low)
    * - bank read from S0 or from S1
-     - the S1 phased flag
+     - the S1 phased flag for the row, and separate enables (the S0 way mask and the S1 read)
 
 With ready low, a valid snoop op or MSHR op keeps every lower source out even while it waits, so no grant to one unit depends on the grant to another. The announce flop (``snoop_soon_q``, loaded with ``snp_lsu_op_soon_i``) keeps them out in the same way, so nothing that is issued after the arrival of a snoop can delay its op. An MSHR replay or replay queue op waits while a phased read, a snoop op or an install op is in S1 or a snoop burst runs, and a replayed store, SC or AMO also waits for the write flops. A snoop op waits in S0 while the bank write register holds a write to its line (to its set and way, when the way is known) or while S1 holds a store writer to its line, so that its burst reads the newest data. An AMO to its line in the AMO stage is cancelled instead, as described under Snoop ops. A writer op (store drain, SC, AMO or MSHR store replay) is not issued while a bank write is pending or on its way (``wr_busy_soon``), so at most one pipeline write waits in the bank write register.
 
@@ -200,7 +200,7 @@ Stages
      - Array accesses
      - Work
    * - S0
-     - tag read of all four ways, or the tag write of an install (one way), the duplicate tag write of an install, the prediction read of utag and state, and for a load with a unique utag match the read of that bank
+     - tag read of all four ways, or the tag write of an install (one way), the duplicate tag write of an install, the prediction lookup of the set, and for a load with a unique utag match the read of that bank
      - pick the op, compare the utag of a core load
    * - S1
      - tag macro output, state and PLRU of the set, and for a phased load the read of the hit way
@@ -271,7 +271,7 @@ Core ready
 
 These rules keep every accepted load that hits on its fixed latency, because nothing else can take S0 or the bank that it needs. The one exception is a load that reaches S0 right behind an access to its own line that has to wait, because it keeps its order behind that access.
 
-The ready flop has an inverted copy that only selects the prediction address and load flag. The S1 op has flag copies of its snoop, phased and install fields, and its set has one copy for the state read of the arrays and one for the snoop burst request. Each copy has its own consumers, so that no flop of the core request path drives a large fanout, and the pipeline checker asserts that every copy equals its original.
+The ready flop has three inverted copies for the prediction, one each for the set and dword, the tag and the load flag. Synthesis is told to keep them apart. The S1 op has flag copies of its snoop, phased and install fields, and its set has one copy for the state read of the arrays and one for the snoop burst request. Each copy has its own consumers, so that no flop of the core request path drives a large fanout, and the pipeline checker asserts that every copy equals its original.
 
 Response register
 ~~~~~~~~~~~~~~~~~
@@ -287,13 +287,21 @@ Each data bank has its own fixed-priority arbiter. Its users fall into two group
 Priority User                  Behavior
 ======== ===================== =================================================================
 1        snoop burst read      never pauses
-2        pipeline read         at most one per cycle over all banks, data in the next cycle
+2        pipeline read         at most one per cycle over all banks, data in the next cycle, from S0 (predicted) or S1 (phased)
 3        pipeline write        waits in the one-entry bank write register, later loads bypass it
 4        install write         head of the install write queue, held while ``lsu_arr_snoop_hold_i`` is high or a snoop burst runs
 5        victim copy read      pauses for every other user
 ======== ===================== =================================================================
 
 The pipeline never reads a bank that a snoop burst is reading, and the arrays checker asserts it. The read data comes straight from the macro through the way select chosen by the registered way, with no register in between.
+
+The two pipeline reads reach the arrays in different forms. The phased read of S1 comes from flops as a valid and a way (``lsu_arr_bank_phased_rd_s1_i`` and ``lsu_arr_bank_rd_i.way``) and is decoded with the other users. The predicted read of S0 arrives late as a one-hot way mask (``lsu_arr_bank_pred_rd_s0_i``), and each bit enters its bank only in the last gate of each macro control:
+
+* the enable is the OR of the mask bit and the requests of every other user
+* the write enable of the other users is masked by the bit in one gate
+* the row is a 2-to-1 select between the pipeline row and the row of the other users, with the bit as the select
+
+The pipeline row (``lsu_arr_bank_rd_i.row``) is the row of S1 when the S1 phased flag is set and the row of the prediction address otherwise, so it does not wait for the utag compare. The mask, the early enable, the early write enable and the early row carry a keep attribute, so that synthesis does not fold the mask back into the logic in front of it.
 
 The bank write register is the pipeline's own. ``arr_lsu_bank_wr_ready_o`` is high when neither the snoop burst nor a pipeline read takes the bank of the register in that cycle, and it only clears the register's valid flop. S0 issues no op that can write a bank (a store drain, an SC, an AMO or an MSHR store replay) while the register is valid or a write is on its way to it from S1, S2 or the AMO stage, so a second write never finds the register full.
 
@@ -310,7 +318,7 @@ The copy reader takes a request when it is idle, so ``arr_vb_copy_ready_o`` is t
 Way prediction
 --------------
 
-Each way of a set has a 5-bit utag, which is the tag folded by XOR (tag bit i goes to utag bit i mod 5). It is written in S2 of the install op. No replay enters S0 while an install op is in S1, so a replayed load finds the new utag through the write bypass of the arrays. In S0 the utag of a core load is compared with the utags of the valid ways of its set, using the state and utag read combinationally from the request.
+Each way of a set has a 5-bit utag, which is the tag folded by XOR (tag bit i goes to utag bit i mod 5). It is written in S2 of the install op. No replay enters S0 while an install op is in S1, so a replayed load finds the new utag through the write bypass of the arrays. In S0 the utag of a core load is compared with the utags of the valid ways of its set, which are read combinationally from the request.
 
 ===================== =============================================================
 utag matches in S0    Result
@@ -322,7 +330,11 @@ two or more           no bank is read in S0, the hit way is read from S1 (N+3)
 
 A valid line always matches its own utag, so a unique match on a load that hits is always the right way. A unique match on a load that misses is a false match and costs one bank enable.
 
-The set of the prediction comes from a core input and arrives late in the cycle. The arrays therefore compare it with the set of the state write in parallel with the 128-to-1 read mux, so only a 2-to-1 select per way follows the mux. In the pipeline, the utag match of each way is followed only by the one-match test and the load flag, which the ready copy has already selected. A phased op in S1 keeps every predicted read out of S0, so the S1 phased flag, not the S1 tag compare, selects which of the two drives the bank enable and row.
+The set and utag of the prediction come from a core input and arrive late in the cycle. The pipeline sends both to the arrays (``lsu_arr_pred_set_s0_o`` and ``lsu_arr_pred_utag_s0_o``) and receives a match bit per way (``arr_lsu_pred_match_s0_i``). The arrays decode the valid bit of every set and way from the state flops, select the 5-bit utag and the valid bit of each way with a 128-to-1 mux, and compare the utags after the mux. The utag fold runs beside the mux. A state or utag write of the same cycle to the predicted set replaces the valid bit or utag of its way after the mux. Its set compare runs beside the mux, so only a 2-to-1 select per way lies between the mux and the compare.
+
+In the pipeline, the match bits are followed only by the one-match test and the load flag, which a ready copy has already selected. The result leaves as the way mask of the bank read (``lsu_arr_bank_pred_rd_s0_o``), with a bit set for the way that matched alone. No way number is encoded and decoded again on the way to the bank, and the way number that S1 needs is encoded from the match bits beside it. A phased op in S1 keeps every predicted read out of S0, so the two reads never meet at a bank, and the checkers assert it.
+
+Comparing the utag of every set before the mux was also tried. It was deeper, because the utag fold then lies in series with the compare, so the select-first form was kept.
 
 Store buffer and RVWMO
 ----------------------
@@ -679,7 +691,7 @@ The block runs at 80 MHz, a period of 12.5 ns. Every top-level output comes from
      - Logic (estimate)
      - Arrival
      - Endpoint
-   * - core request, utag compare, predicted bank enable
+   * - core request, utag read and compare, one-match test, predicted bank enable, write enable and row
      - input delay
      - about 3 ns
      - 6.75 ns
@@ -710,13 +722,15 @@ The block runs at 80 MHz, a period of 12.5 ns. Every top-level output comes from
      - 8.9 ns
      - bank macro, 0.8 ns setup
 
+For the first path, a synthesis of the S0 stage and the arrays alone (Yosys with ABC, slow-corner cells, before buffering) gives 16 cells from the core request to the bank enable and write enable, and 17 to the row and the read enable. Each set bit of the request drives about 500 select inputs of the read mux, so the placed design adds a buffer tree in front of these cells.
+
 The tightest path is the phased read through the bank input mux, at about 9.7 ns with the setup. Every user of a bank shares that mux, so an install write or a copy read settles at the bank as late as a phased read does. Several rules of the design exist to keep these paths short:
 
 * Only the way select, the forwarding merge and a flop follow a data bank. The AMO ALU has its own stage for this reason.
 * Only a byte mux sits between fill buffer port B and the install write queue.
 * A grant that the arrays compute from a request of another unit, or from the core request, in the same cycle reaches no SRAM pin of another unit, no state machine of another unit and no fabric output. Background bank users and the late answers of the MSHR file wait in registers, and the handshakes between units about them are flop outputs.
 * The DAT flit arrives late in the cycle, so the MSHR file decodes its accept, fill buffer write and answer select from flop outputs of the entries and a few gates.
-* The prediction set is compared with the state write set beside the read mux, as described under Way prediction.
+* The prediction set is compared with the state write set beside the read mux, and the predicted read reaches each bank as a mask bit in the last gate of the enable, write enable and row, as described under Way prediction and Bank access.
 
 Performance budgets
 -------------------
