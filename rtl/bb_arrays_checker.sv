@@ -21,11 +21,11 @@ module bb_arrays_checker
   input utag_t lsu_arr_utag_wr_utag_s2_i,
 
   // Way prediction lookup
-  input set_t                              lsu_arr_pred_set_s0_i,
-  input utag_t                             lsu_arr_pred_utag_s0_i,
-  input way_mask_t                         arr_lsu_pred_match_s0_o,
-  input moesi_e [SETS-1:0][WAYS-1:0]       state_q,
-  input utag_t  [SETS-1:0][WAYS-1:0]       utag_q,
+  input set_t                        lsu_arr_pred_set_s0_i,
+  input utag_t                       lsu_arr_pred_utag_s0_i,
+  input way_mask_t                   arr_lsu_pred_match_s0_o,
+  input moesi_e [SETS-1:0][WAYS-1:0] state_q,
+  input utag_t  [SETS-1:0][WAYS-1:0] utag_q,
 
   // Bank users
   input way_mask_t lsu_arr_bank_pred_rd_s0_i,
@@ -210,7 +210,8 @@ module bb_arrays_checker
   assert property ((bank_pipe_rd_sel & bank_snp_rd_req) == '0);
 
   a_bank_we_granted :
-  assert property ((bank_early_we & ~lsu_arr_bank_pred_rd_s0_i) == (bank_pipe_wr_sel | bank_inst_sel));
+  assert property ((bank_early_we & ~lsu_arr_bank_pred_rd_s0_i) ==
+                   (bank_pipe_wr_sel | bank_inst_sel));
 
   a_pipe_wr_done :
   assert property (lsu_arr_bank_wr_valid_i && arr_lsu_bank_wr_ready_o |->
