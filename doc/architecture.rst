@@ -750,7 +750,7 @@ miss with a unique false match                         1, wasted
 answered from a fill flit or the fill buffer           0
 ====================================================== =================
 
-A load that waits in the replay queue enables a bank again on every pass. A load that the store buffer answers still enables its predicted bank, because the store buffer is checked only in S1. With 5-bit utags and four valid ways, a missing load finds exactly one false match with a probability of about 0.11, so a streaming load costs about that much. The margin above 1 is spent on replays and store buffer hits in the other programs.
+A load that waits in the replay queue enables a bank again on every pass. A load that the store buffer answers still enables its predicted bank, because the store buffer is checked only in S1. With 5-bit utags and four valid ways of unrelated tags, a missing load finds exactly one false match with a probability of about 0.11. A sequential stream finds none: the lines that share a set differ by one in their tag, so their utags differ until the stream has passed 32 lines of the set (256 KiB), and the streaming program of the bank_enables test measures 0 enables per streaming load. The margin above 1 is spent on replays and store buffer hits in the other programs.
 
 Streaming fill bandwidth
 ~~~~~~~~~~~~~~~~~~~~~~~~
