@@ -369,6 +369,8 @@ AMO             any           AtomicUncached         none (``AMO_EN`` = 0 only)
 
 An Upgrade leaves the line in the array unchanged until its grant. An MSHR keeps its primary access in slot 0 and up to 4 merged accesses in slots 1 to 4, in arrival order, each with its store data and strobes. A load or store can merge while the MSHR has a free slot and has not started its install (``mshr_lsu_lookup_merge_ok_s1_o``). A store that merges into a ReadShared marks the MSHR as needing ownership.
 
+The allocation and merge pulses come late in the cycle from the tag compare, so they do not write the slot payload. The pipeline raises ``lsu_mshr_access_valid_s1_o`` from a flop for every S1 op that may allocate or merge, and the MSHR file then writes the S1 access (``lsu_mshr_access_s1_o``) into the slot that the op would take. This is the next free slot of the MSHR that the line hits and slot 0 of the lowest free MSHR. Both slots are free, so the write is harmless when the op does neither. The pulses set only the valid, wait, late and count flops of the slot, the phase of the MSHR and, for an allocation, its line, way and request. Every reader of a slot checks its valid bit, and a full MSHR stages into no slot.
+
 Victim choice and way reservation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -616,7 +618,8 @@ Gate                     Unit                             Enable terms besides t
 ======================== ================================ ==========================================================================
 ``u_mshr_clock_gate``    ``bb_mshr_file``                 ``mshr_pwr_busy_o``, op, response, REQ and ACK valids,
                                                           ``mshr_lsu_free_o`` low, ``mshr_lsu_core_busy_o``, either empty flag low,
-                                                          event or error pulse, ``lsu_mshr_busy_s1_o``, ``lsu_mshr_sc_done_s2_o``,
+                                                          event or error pulse, ``lsu_mshr_busy_s1_o``,
+                                                          ``lsu_mshr_access_valid_s1_o``, ``lsu_mshr_sc_done_s2_o``,
                                                           copy done, install done, DAT flit
 ``u_vb_clock_gate``      ``bb_victim_buffer``             ``vb_pwr_empty_o`` low, REQ valid, copy done, event or error pulse,
                                                           allocation, copy beat, snoop lock, DAT flit
@@ -638,7 +641,7 @@ Two units report state that the top cannot see. ``mshr_pwr_busy_o`` is high whil
 
 Every enable term is a flop output, a top-level input or a few gates from them, so the enable is expected to settle within the first half of the cycle. Some transfers are decided late in the cycle, and the gate then takes an earlier flag that covers them:
 
-* The S1 pulses to the MSHR file (allocation, merge, evict and replay results, lost line, atomic accept) come from the tag compare. The pipeline flags every valid S1 on ``lsu_mshr_busy_s1_o`` instead.
+* The S1 pulses to the MSHR file (allocation, merge, evict and replay results, lost line, atomic accept) come from the tag compare. The pipeline flags every valid S1 on ``lsu_mshr_busy_s1_o`` instead. The staged slot write follows ``lsu_mshr_access_valid_s1_o``, which is a flop and an enable term of its own.
 * The SRSP flits and the SNP credit pulse of the snoop controller depend on its lookup. The fabric port clock runs while the snoop controller is not idle instead.
 * The drain done and cancel pulses of the store buffer come from S1. The store buffer clock runs while a drain op is in S1 instead.
 
@@ -716,6 +719,7 @@ The tightest path is the phased read through the bank input mux, at about 9.7 ns
 * Only a byte mux sits between fill buffer port B and the install write queue.
 * A grant that the arrays compute from a request of another unit, or from the core request, in the same cycle reaches no SRAM pin of another unit, no state machine of another unit and no fabric output. Background bank users and the late answers of the MSHR file wait in registers, and the handshakes between units about them are flop outputs.
 * The DAT flit arrives late in the cycle, so the MSHR file decodes its accept, fill buffer write and answer select from flop outputs of the entries and a few gates.
+* The S1 allocation and merge pulses follow the tag compare, so they reach only the control flops and the line, way and request of the MSHRs, never the wide slot payload, which is written from ``lsu_mshr_access_valid_s1_o``. S1 decides an allocation for a miss and for a hit in each way from its other inputs, and the one-hot hit mask selects among them last.
 * The prediction set is compared with the state write set beside the read mux, as described under Way prediction.
 
 Performance budgets

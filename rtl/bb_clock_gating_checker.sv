@@ -21,6 +21,7 @@ module bb_clock_gating_checker
     // MSHR file
     input logic lsu_mshr_alloc_valid_s1,
     input logic lsu_mshr_merge_valid_s1,
+    input logic lsu_mshr_access_valid_s1,
     input logic lsu_mshr_evict_done_s1,
     input logic lsu_mshr_replay_done_s1,
     input logic lsu_mshr_line_lost_s1,
@@ -104,6 +105,8 @@ module bb_clock_gating_checker
   assert property (lsu_mshr_alloc_valid_s1 |-> mshr_clk_en);
   a_mshr_merge :
   assert property (lsu_mshr_merge_valid_s1 |-> mshr_clk_en);
+  a_mshr_access :
+  assert property (lsu_mshr_access_valid_s1 |-> mshr_clk_en);
   a_mshr_evict_done :
   assert property (lsu_mshr_evict_done_s1 |-> mshr_clk_en);
   a_mshr_replay_done :
@@ -225,6 +228,7 @@ bind bb_l1d bb_clock_gating_checker u_clock_gating_checker (
     .count_clk_en            (u_power_ctrl.count_clk_en),
     .lsu_mshr_alloc_valid_s1 (lsu_mshr_alloc_valid_s1),
     .lsu_mshr_merge_valid_s1 (lsu_mshr_merge_valid_s1),
+    .lsu_mshr_access_valid_s1(lsu_mshr_access_valid_s1),
     .lsu_mshr_evict_done_s1  (lsu_mshr_evict_done_s1),
     .lsu_mshr_replay_done_s1 (lsu_mshr_replay_done_s1),
     .lsu_mshr_line_lost_s1   (lsu_mshr_line_lost_s1),

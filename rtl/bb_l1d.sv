@@ -109,7 +109,8 @@ module bb_l1d
   mshr_alloc_t                lsu_mshr_alloc_s1;
   logic                       lsu_mshr_merge_valid_s1;
   mshr_id_t                   lsu_mshr_merge_id_s1;
-  access_t                    lsu_mshr_merge_access_s1;
+  logic                       lsu_mshr_access_valid_s1;
+  access_t                    lsu_mshr_access_s1;
   logic                       mshr_lsu_op_valid;
   mshr_op_t                   mshr_lsu_op;
   logic                       lsu_mshr_op_ready;
@@ -261,6 +262,7 @@ module bb_l1d
                     || (mshr_pwr_events != '0)
                     || (mshr_pwr_errors != '0)
                     || lsu_mshr_busy_s1
+                    || lsu_mshr_access_valid_s1
                     || lsu_mshr_sc_done_s2
                     || vb_mshr_copy_done_valid
                     || arr_mshr_inst_done_valid
@@ -397,7 +399,8 @@ module bb_l1d
       .lsu_mshr_alloc_s1_o          (lsu_mshr_alloc_s1),
       .lsu_mshr_merge_valid_s1_o    (lsu_mshr_merge_valid_s1),
       .lsu_mshr_merge_id_s1_o       (lsu_mshr_merge_id_s1),
-      .lsu_mshr_merge_access_s1_o   (lsu_mshr_merge_access_s1),
+      .lsu_mshr_access_valid_s1_o   (lsu_mshr_access_valid_s1),
+      .lsu_mshr_access_s1_o         (lsu_mshr_access_s1),
       .mshr_lsu_op_valid_i          (mshr_lsu_op_valid),
       .mshr_lsu_op_i                (mshr_lsu_op),
       .lsu_mshr_op_ready_o          (lsu_mshr_op_ready),
@@ -510,7 +513,8 @@ module bb_l1d
       .lsu_mshr_alloc_s1_i          (lsu_mshr_alloc_s1),
       .lsu_mshr_merge_valid_s1_i    (lsu_mshr_merge_valid_s1),
       .lsu_mshr_merge_id_s1_i       (lsu_mshr_merge_id_s1),
-      .lsu_mshr_merge_access_s1_i   (lsu_mshr_merge_access_s1),
+      .lsu_mshr_access_valid_s1_i   (lsu_mshr_access_valid_s1),
+      .lsu_mshr_access_s1_i         (lsu_mshr_access_s1),
       .mshr_lsu_op_valid_o          (mshr_lsu_op_valid),
       .mshr_lsu_op_o                (mshr_lsu_op),
       .lsu_mshr_op_ready_i          (lsu_mshr_op_ready),

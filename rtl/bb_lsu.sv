@@ -64,7 +64,8 @@ module bb_lsu
     output mshr_alloc_t   lsu_mshr_alloc_s1_o,
     output logic          lsu_mshr_merge_valid_s1_o,
     output mshr_id_t      lsu_mshr_merge_id_s1_o,
-    output access_t       lsu_mshr_merge_access_s1_o,
+    output logic          lsu_mshr_access_valid_s1_o,
+    output access_t       lsu_mshr_access_s1_o,
     input  logic          mshr_lsu_op_valid_i,
     input  mshr_op_t      mshr_lsu_op_i,
     output logic          lsu_mshr_op_ready_o,
@@ -166,6 +167,8 @@ module bb_lsu
   logic                          s1_snoop_q;
   logic                          s1_phased_q;
   logic                          s1_install_q;
+  logic                          s1_mshr_access_q;
+  logic                          s0_mshr_access;
   set_t                          s1_state_set_q;
   set_t                          s1_burst_set_q;
   access_t                       s1_access;
@@ -332,6 +335,23 @@ module bb_lsu
     end
   end
 
+  // Flag an S1 op that may allocate or merge
+  // The MSHR file stages the payload of such an op from this flop, because the allocation and
+  // merge pulses come late from the tag compare.
+  assign s0_mshr_access = (s0_op.src == SRC_FORCED) || (s0_op.src == SRC_DRAIN) ||
+      (((s0_op.src == SRC_CORE) || (s0_op.src == SRC_REPLAY)) &&
+       (s0_op.access.op inside {OP_LOAD, OP_LR, OP_AMO})) ||
+      ((s0_op.src == SRC_MSHR) && (s0_op.mop == MOP_REPLAY) &&
+       (s0_op.access.op inside {OP_LR, OP_AMO}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_mshr_access_q <= 1'b0;
+    end else begin
+      s1_mshr_access_q <= s1_valid_d && s0_mshr_access;
+    end
+  end
+
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     if (s1_valid_d) begin
@@ -412,7 +432,8 @@ module bb_lsu
   assign lsu_mshr_alloc_valid_s1_o = s1_alloc;
   assign lsu_mshr_merge_valid_s1_o = s1_merge;
   assign lsu_mshr_merge_id_s1_o = mshr_lsu_lookup_id_s1_i;
-  assign lsu_mshr_merge_access_s1_o = s1_access;
+  assign lsu_mshr_access_valid_s1_o = s1_mshr_access_q;
+  assign lsu_mshr_access_s1_o = s1_access;
   assign lsu_mshr_evict_id_s1_o = s1_op_q.mshr_id;
   assign lsu_mshr_replay_id_s1_o = s1_op_q.mshr_id;
   assign lsu_mshr_line_lost_id_s1_o = mshr_lsu_lookup_id_s1_i;

@@ -93,6 +93,8 @@ module bb_lsu_s1
 
   way_mask_t  way_valid;
   way_mask_t  hit_vec;
+  way_mask_t  hit_top;
+  way_mask_t  unique_vec;
   logic       hit;
   way_t       hit_way;
   moesi_e     hit_state;
@@ -110,6 +112,15 @@ module bb_lsu_s1
   logic       is_replay;
   logic       mshr_other;
   logic       serial_wait;
+
+  logic       is_drain;
+  logic       is_access;
+  logic       load_miss;
+  logic       atomic_home;
+  logic       atomic_cached;
+  logic       alloc_miss;
+  way_mask_t  alloc_hit;
+  logic       alloc;
 
   way_mask_t  snp_vec;
   logic       snp_hit;
@@ -146,8 +157,16 @@ module bb_lsu_s1
     end
   end
 
+  // Keep the highest hitting way, as the encoder above does
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      hit_top[w]    = hit_vec[w] && ((hit_vec >> (w + 1)) == '0);
+      unique_vec[w] = state_unique(arr_state_s1_i[w]);
+    end
+  end
+
   assign hit_state    = arr_state_s1_i[hit_way];
-  assign hit_unique   = state_unique(hit_state);
+  assign hit_unique   = |(hit_top & unique_vec);
   assign op_way_state = arr_state_s1_i[s1_op_i.way];
   assign hit_way_s1_o = hit_way;
 
@@ -173,13 +192,42 @@ module bb_lsu_s1
   assign victim_ok = !(&mshr_reserved_ways_s1_i);
   assign victim_way   = empty_found ? empty_way :
       mshr_reserved_ways_s1_i[plru_way] ? free_way : plru_way;
-  assign hit_reserved = mshr_reserved_ways_s1_i[hit_way];
+  assign hit_reserved = |(hit_top & mshr_reserved_ways_s1_i);
 
   // Classify the source
   assign is_replay = (s1_op_i.src == SRC_MSHR);
   assign is_core = (s1_op_i.src == SRC_CORE) || (s1_op_i.src == SRC_REPLAY);
   assign mshr_other = mshr_hit_s1_i && !(is_replay && (mshr_id_s1_i == s1_op_i.mshr_id));
   assign serial_wait = is_core && (!sb_empty_i || mshr_core_busy_i);
+
+  // Decide an allocation
+  // The tag compare comes from the tag macro late in the cycle. The allocation is decided for a
+  // miss and for a hit in each way from the other inputs, and the hit mask picks one at the end.
+  // The case below repeats the same conditions for the request fields and the wait.
+  assign is_drain = (s1_op_i.src == SRC_FORCED) || (s1_op_i.src == SRC_DRAIN);
+  assign is_access = is_core || (is_replay && (s1_op_i.mop == MOP_REPLAY));
+
+  assign load_miss = is_core && (access.op == OP_LOAD) && !s1_op_i.bad_strb && !sb_partial_s1_i &&
+                     !sb_hit_s1_i && !mshr_other;
+  assign atomic_home = is_access && !AMO_EN && (access.op == OP_AMO) && !s1_op_i.bad_strb &&
+                       !serial_wait && !mshr_other;
+  assign atomic_cached = is_access && ((access.op == OP_LR) || (AMO_EN && (access.op == OP_AMO))) &&
+                         !s1_op_i.bad_strb && !serial_wait && !mshr_other;
+
+  assign alloc_miss = !vb_lookup_s1_i.hit && victim_ok &&
+                      ((is_drain && !mshr_hit_s1_i) || load_miss || atomic_cached);
+
+  always_comb begin
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      alloc_hit[w] = !vb_lookup_s1_i.hit && !unique_vec[w] &&
+                     ((is_drain && !mshr_hit_s1_i && !mshr_reserved_ways_s1_i[w]) ||
+                      (atomic_cached && (is_replay || !mshr_reserved_ways_s1_i[w])));
+    end
+  end
+
+  assign alloc = s1_valid_i && mshr_free_i &&
+                 (atomic_home || (!hit && alloc_miss) || ((hit_top & alloc_hit) != '0));
+  assign alloc_s1_o = alloc;
 
   // Locate the snooped line
   always_comb begin
@@ -227,7 +275,6 @@ module bb_lsu_s1
     ctl_s1_o                   = '0;
     ctl_s1_o.way               = hit_way;
     ctl_s1_o.set               = set;
-    alloc_s1_o                 = 1'b0;
     alloc_req_s1_o             = '0;
     alloc_req_s1_o.access      = access;
     alloc_req_s1_o.line_state  = hit_state;
@@ -318,19 +365,17 @@ module bb_lsu_s1
               ctl_s1_o.state_wr   = (hit_state == ST_E);
               ctl_s1_o.state      = ST_M;
             end else if (mshr_free_i) begin
-              alloc_s1_o               = 1'b1;
               alloc_req_s1_o.msg       = REQ_UPGRADE;
               alloc_req_s1_o.way       = hit_way;
               alloc_req_s1_o.way_valid = 1'b1;
             end
           end else if (!vb_lookup_s1_i.hit && !hit && victim_ok && mshr_free_i) begin
-            alloc_s1_o                = 1'b1;
             alloc_req_s1_o.msg        = REQ_READ_UNIQUE;
             alloc_req_s1_o.way        = victim_way;
             alloc_req_s1_o.way_valid  = 1'b1;
             alloc_req_s1_o.line_state = arr_state_s1_i[victim_way];
           end
-          drain_done_s1_o   = wr_s1_o || alloc_s1_o || merge_s1_o;
+          drain_done_s1_o   = wr_s1_o || alloc || merge_s1_o;
           drain_cancel_s1_o = !drain_done_s1_o;
         end
 
@@ -398,7 +443,6 @@ module bb_lsu_s1
                   ctl_s1_o.plru_touch = 1'b1;
                   load_hit_s1_o       = is_core;
                 end else if (is_core && !vb_lookup_s1_i.hit && victim_ok && mshr_free_i) begin
-                  alloc_s1_o                = 1'b1;
                   alloc_req_s1_o.msg        = REQ_READ_SHARED;
                   alloc_req_s1_o.way        = victim_way;
                   alloc_req_s1_o.way_valid  = 1'b1;
@@ -457,7 +501,6 @@ module bb_lsu_s1
                   wait_s1_o = 1'b1;
                 end else if (!AMO_EN && (access.op == OP_AMO)) begin
                   // Without the ALU the home performs the AMO
-                  alloc_s1_o               = mshr_free_i;
                   alloc_req_s1_o.msg       = REQ_ATOMIC_UNCACHED;
                   alloc_req_s1_o.way_valid = 1'b0;
                   wait_s1_o                = !mshr_free_i;
@@ -475,12 +518,10 @@ module bb_lsu_s1
                     ctl_s1_o.state    = ST_M;
                   end
                 end else if (hit && !vb_lookup_s1_i.hit && mshr_free_i) begin
-                  alloc_s1_o               = 1'b1;
                   alloc_req_s1_o.msg       = REQ_UPGRADE;
                   alloc_req_s1_o.way       = hit_way;
                   alloc_req_s1_o.way_valid = 1'b1;
                 end else if (!hit && !vb_lookup_s1_i.hit && victim_ok && mshr_free_i) begin
-                  alloc_s1_o                = 1'b1;
                   alloc_req_s1_o.msg        = REQ_READ_UNIQUE;
                   alloc_req_s1_o.way        = victim_way;
                   alloc_req_s1_o.way_valid  = 1'b1;
@@ -489,7 +530,7 @@ module bb_lsu_s1
                   wait_s1_o = 1'b1;
                 end
                 atomic_accept_s1_o = is_core && !s1_op_i.bad_strb && !wait_s1_o;
-                atomic_mshr_s1_o   = is_core && alloc_s1_o;
+                atomic_mshr_s1_o   = is_core && alloc;
               end
             endcase
           end

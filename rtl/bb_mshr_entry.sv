@@ -16,7 +16,8 @@ module bb_mshr_entry
     input mshr_alloc_t alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        merge_valid_i,
-    input access_t     merge_access_i,
+    input logic        stage_i,
+    input access_t     access_i,
 
     // Lookup and reservation
     output logic       active_o,
@@ -178,6 +179,7 @@ module bb_mshr_entry
   slot_mask_t                   replay_oldest;
   slot_mask_t                   late_next;
   slot_mask_t                   merge_slot;
+  slot_mask_t                   stage_slot;
   logic       [MSHR_SLOT_W-1:0] replay_index;
   logic       [MSHR_SLOT_W-1:0] late_index;
   dword_t     [ MSHR_SLOTS-1:0] slot_dword;
@@ -296,7 +298,7 @@ module bb_mshr_entry
   end
 
   // Classify a merging access
-  assign merge_dword = addr_dword(merge_access_i.addr);
+  assign merge_dword = addr_dword(access_i.addr);
   assign merge_covered = store_dwords_q[merge_dword];
   assign merge_present = present_q[merge_dword] || (dat_data_i && (dat_beat_i == merge_dword));
   assign merge_slot = slot_mask_t'(1) << count_q;
@@ -460,7 +462,7 @@ module bb_mshr_entry
     // Append a merged access
     if (merge_valid_i) begin
       valid_d = valid_d | merge_slot;
-      if (merge_access_i.op == OP_STORE) begin
+      if (access_i.op == OP_STORE) begin
         store_dwords_d[merge_dword] = 1'b1;
       end else if (!merge_covered) begin
         if (merge_present) begin
@@ -585,24 +587,32 @@ module bb_mshr_entry
     end
   end
 
-  // Slot payload; written only with its valid bit, so it needs no reset
+  // Stage the S1 access in the slot it would take
+  // The payload is written from early flags alone, in every cycle that S1 holds an access for
+  // this entry, whether or not the access then allocates or merges. The staged slot is always
+  // free. A busy entry stages into slot count_q, one past its last valid slot, and into no slot
+  // once count_q reaches MSHR_SLOTS. A free entry stages into slot 0, and an entry that retires
+  // in this cycle is still busy, so its slots are left alone. An entry is never both the one
+  // that the S1 line hits and the lowest free one, so a merge and an allocation in one cycle
+  // stage into different entries. An atomic or Upgrade allocation takes slot 0 like a miss,
+  // and an atomic entry never merges. The late allocation and merge decide only the valid,
+  // wait, late and count flops, and every reader of a slot checks its valid bit first.
+  assign stage_slot = active ? merge_slot : slot_mask_t'(1);
+
   for (genvar s = 0; s < MSHR_SLOTS; s++) begin : g_slot
     logic  slot_write;
     slot_t slot_new;
 
-    assign slot_write = alloc_valid_i ? (s == 0) : (merge_valid_i && merge_slot[s]);
+    assign slot_write      = stage_i && stage_slot[s];
 
-    always_comb begin
-      access_t source;
-      source          = alloc_valid_i ? alloc_i.access : merge_access_i;
-      slot_new.op     = source.op;
-      slot_new.amo_fn = source.amo_fn;
-      slot_new.offset = source.addr[OFFSET_W-1:0];
-      slot_new.strb   = source.strb;
-      slot_new.data   = source.data;
-      slot_new.id     = source.id;
-    end
+    assign slot_new.op     = access_i.op;
+    assign slot_new.amo_fn = access_i.amo_fn;
+    assign slot_new.offset = access_i.addr[OFFSET_W-1:0];
+    assign slot_new.strb   = access_i.strb;
+    assign slot_new.data   = access_i.data;
+    assign slot_new.id     = access_i.id;
 
+    // Payload has no reset
     always_ff @(posedge clk_i) begin
       if (slot_write) begin
         slot_q[s] <= slot_new;

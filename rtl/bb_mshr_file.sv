@@ -21,7 +21,8 @@ module bb_mshr_file
     input mshr_alloc_t lsu_mshr_alloc_s1_i,
     input logic        lsu_mshr_merge_valid_s1_i,
     input mshr_id_t    lsu_mshr_merge_id_s1_i,
-    input access_t     lsu_mshr_merge_access_s1_i,
+    input logic        lsu_mshr_access_valid_s1_i,
+    input access_t     lsu_mshr_access_s1_i,
 
     // Pipeline ops and their results
     output logic          mshr_lsu_op_valid_o,
@@ -148,6 +149,9 @@ module bb_mshr_file
 
   // Allocation
   mshr_id_t                                        alloc_id;
+  mshr_mask_t                                      lookup_match;
+  mshr_mask_t                                      alloc_free;
+  mshr_mask_t                                      stage;
 
   // DAT decode
   mshr_id_t                                        dat_id;
@@ -249,7 +253,8 @@ module bb_mshr_file
         .alloc_valid_i    (alloc_valid[k]),
         .alloc_i          (lsu_mshr_alloc_s1_i),
         .merge_valid_i    (merge_valid[k]),
-        .merge_access_i   (lsu_mshr_merge_access_s1_i),
+        .stage_i          (stage[k]),
+        .access_i         (lsu_mshr_access_s1_i),
         .active_o         (entry_active[k]),
         .active_next_o    (entry_active_next[k]),
         .line_o           (entry_line[k]),
@@ -309,12 +314,18 @@ module bb_mshr_file
 
   // Look up the S1 line
   always_comb begin
+    for (int unsigned k = 0; k < MSHRS; k++) begin
+      lookup_match[k] = entry_active[k] && entry_line[k] == lsu_mshr_lookup_line_s1_i;
+    end
+  end
+
+  always_comb begin
     mshr_lsu_lookup_hit_s1_o      = 1'b0;
     mshr_lsu_lookup_id_s1_o       = '0;
     mshr_lsu_lookup_merge_ok_s1_o = 1'b0;
     mshr_lsu_reserved_ways_s1_o   = '0;
     for (int unsigned k = 0; k < MSHRS; k++) begin
-      if (entry_active[k] && entry_line[k] == lsu_mshr_lookup_line_s1_i) begin
+      if (lookup_match[k]) begin
         mshr_lsu_lookup_hit_s1_o      = 1'b1;
         mshr_lsu_lookup_id_s1_o       = mshr_id_t'(k);
         mshr_lsu_lookup_merge_ok_s1_o = entry_merge_ok[k];
@@ -342,6 +353,12 @@ module bb_mshr_file
       merge_valid[lsu_mshr_merge_id_s1_i] = 1'b1;
     end
   end
+
+  // Stage the S1 access in the entry it would join and in the entry it would allocate
+  // The staging follows the S1 line and the entry flops only, so the late allocation and merge
+  // pulses stay off the wide slot payload.
+  assign alloc_free = ~entry_active & (entry_active + mshr_mask_t'(1));
+  assign stage      = {MSHRS{lsu_mshr_access_valid_s1_i}} & (lookup_match | alloc_free);
 
   // Route pipeline results
   always_comb begin

@@ -16,6 +16,9 @@ module bb_mshr_file_checker
     input moesi_e        alloc_line_state,
     input logic          lsu_mshr_merge_valid_s1_i,
     input mshr_id_t      lsu_mshr_merge_id_s1_i,
+    input logic          lsu_mshr_access_valid_s1_i,
+    input access_t       lsu_mshr_access_s1_i,
+    input access_t       alloc_access,
     input logic          mshr_lsu_op_valid_o,
     input mshr_op_t      mshr_lsu_op_o,
     input logic          lsu_mshr_op_ready_i,
@@ -55,6 +58,8 @@ module bb_mshr_file_checker
     input logic       [MSHRS-1:0][MSHR_SLOTS-1:0] entry_slot_issued,
     input logic       [MSHRS-1:0]                 entry_ack_retire,
     input logic       [MSHRS-1:0]                 alloc_valid,
+    input logic       [MSHRS-1:0]                 merge_valid,
+    input logic       [MSHRS-1:0]                 stage,
     input logic       [MSHRS-1:0]                 ack_taken,
     input logic       [MSHRS-1:0]                 entry_req_valid,
     input req_flit_t  [MSHRS-1:0]                 entry_req,
@@ -115,8 +120,10 @@ module bb_mshr_file_checker
   logic                                              op_fire;
   logic          [  MSHR_SLOTS-1:0]                  slot_one;
   mshr_id_t                                          op_id;
+  line_addr_t                                        access_line;
 
   assign slot_one = MSHR_SLOTS'(1);
+  assign access_line = addr_line(lsu_mshr_access_s1_i.addr);
   assign op_fire = mshr_lsu_op_valid_o && lsu_mshr_op_ready_i;
   assign op_id = mshr_lsu_op_o.id;
 
@@ -282,6 +289,20 @@ module bb_mshr_file_checker
     lsu_mshr_merge_valid_s1_i |->
       entry_active[lsu_mshr_merge_id_s1_i] && entry_merge_ok[lsu_mshr_merge_id_s1_i]);
 
+  // Staged payload
+  // An allocation or merge that finds its slot unstaged would replay a stale access.
+  a_alloc_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_alloc_valid_s1_i |->
+      lsu_mshr_access_valid_s1_i && (alloc_access == lsu_mshr_access_s1_i) &&
+      (alloc_valid & ~stage) == '0);
+
+  a_merge_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_mshr_merge_valid_s1_i |->
+      lsu_mshr_access_valid_s1_i && (merge_valid & ~stage) == '0 &&
+      entry_line[lsu_mshr_merge_id_s1_i] == access_line);
+
   a_replay_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_mshr_replay_done_s1_i |-> entry_slot_issued[lsu_mshr_replay_id_s1_i] != '0);
@@ -396,6 +417,9 @@ bind bb_mshr_file bb_mshr_file_checker u_checker (
     .alloc_line_state          (lsu_mshr_alloc_s1_i.line_state),
     .lsu_mshr_merge_valid_s1_i (lsu_mshr_merge_valid_s1_i),
     .lsu_mshr_merge_id_s1_i    (lsu_mshr_merge_id_s1_i),
+    .lsu_mshr_access_valid_s1_i(lsu_mshr_access_valid_s1_i),
+    .lsu_mshr_access_s1_i      (lsu_mshr_access_s1_i),
+    .alloc_access              (lsu_mshr_alloc_s1_i.access),
     .mshr_lsu_op_valid_o       (mshr_lsu_op_valid_o),
     .mshr_lsu_op_o             (mshr_lsu_op_o),
     .lsu_mshr_op_ready_i       (lsu_mshr_op_ready_i),
@@ -433,6 +457,8 @@ bind bb_mshr_file bb_mshr_file_checker u_checker (
     .entry_slot_issued         (entry_slot_issued),
     .entry_ack_retire          (entry_ack_retire),
     .alloc_valid               (alloc_valid),
+    .merge_valid               (merge_valid),
+    .stage                     (stage),
     .ack_taken                 (ack_taken),
     .entry_req_valid           (entry_req_valid),
     .entry_req                 (entry_req),

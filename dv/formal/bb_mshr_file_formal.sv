@@ -10,7 +10,8 @@ module bb_mshr_file_formal
     input mshr_alloc_t   lsu_mshr_alloc_s1_i,
     input logic          lsu_mshr_merge_valid_s1_i,
     input mshr_id_t      lsu_mshr_merge_id_s1_i,
-    input access_t       lsu_mshr_merge_access_s1_i,
+    input logic          lsu_mshr_access_valid_s1_i,
+    input access_t       lsu_mshr_access_s1_i,
     input logic          lsu_mshr_op_ready_i,
     input logic          lsu_mshr_evict_done_s1_i,
     input mshr_id_t      lsu_mshr_evict_id_s1_i,
@@ -130,7 +131,7 @@ module bb_mshr_file_formal
   assume property (@(posedge clk_i) !lsu_mshr_merge_valid_s1_i
       || (!lsu_mshr_alloc_valid_s1_i && mshr_lsu_lookup_hit_s1_o && mshr_lsu_lookup_merge_ok_s1_o
           && (lsu_mshr_merge_id_s1_i == mshr_lsu_lookup_id_s1_o)
-          && (addr_line(lsu_mshr_merge_access_s1_i.addr) == lsu_mshr_lookup_line_s1_i)));
+          && (addr_line(lsu_mshr_access_s1_i.addr) == lsu_mshr_lookup_line_s1_i)));
 
   // Compare every pair of MSHRs
   always_comb begin
