@@ -719,7 +719,7 @@ The tightest path is the phased read through the bank input mux, at about 9.7 ns
 * Only a byte mux sits between fill buffer port B and the install write queue.
 * A grant that the arrays compute from a request of another unit, or from the core request, in the same cycle reaches no SRAM pin of another unit, no state machine of another unit and no fabric output. Background bank users and the late answers of the MSHR file wait in registers, and the handshakes between units about them are flop outputs.
 * The DAT flit arrives late in the cycle, so the MSHR file decodes its accept, fill buffer write and answer select from flop outputs of the entries and a few gates.
-* The S1 allocation and merge pulses follow the tag compare, so they reach only the control flops and the line, way and request of the MSHRs, never the wide slot payload, which is written from ``lsu_mshr_access_valid_s1_o``. S1 decides an allocation for a miss and for a hit in each way from its other inputs, and the one-hot hit mask selects among them last.
+* The S1 allocation and merge pulses follow the tag compare, so they reach only the control flops and the line, way and request of the MSHRs, never the wide slot payload, which is written from ``lsu_mshr_access_valid_s1_o``. S1 decides an allocation for a miss and for a hit in each way from its other inputs, and the one-hot hit mask selects among them last. The next busy flag of each MSHR, which the status flops of the file follow, is decoded from the allocation, the retirement and the few pulses that wake an idle MSHR rather than from its next phase.
 * The prediction set is compared with the state write set beside the read mux, as described under Way prediction.
 
 Performance budgets

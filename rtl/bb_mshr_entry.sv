@@ -193,6 +193,8 @@ module bb_mshr_entry
   logic                         merge_present;
   dword_t                       merge_dword;
   logic                         copy_match;
+  logic                         idle_next;
+  logic                         wake_next;
   set_t                         set;
   tag_t                         tag;
 
@@ -310,6 +312,12 @@ module bb_mshr_entry
   // An error fill may leave its evict op unissued or retried; only an evict in flight blocks
   assign retire_ready = (phase_q == PH_REPLAY) && (pending == '0) &&
                         (evict_q != EV_WAIT) && (evict_q != EV_COPY);
+
+  // Find the next idle phase outside the next-state logic
+  // The status flops of the file follow the busy flag of every entry, and the allocation and
+  // install start pulses come late. These terms give phase_d != PH_IDLE exactly, in fewer gates.
+  assign idle_next = (retire_ready && atomic_q) || (phase_q == PH_ACK && ack_taken_i);
+  assign wake_next = (dat_data_i && atomic_q) || dat_grant_i || install_start_i || install_done_i;
 
   // Next state
   always_comb begin
@@ -622,7 +630,7 @@ module bb_mshr_entry
 
   // Lookup and reservation
   assign active_o        = active;
-  assign active_next_o   = phase_d != PH_IDLE;
+  assign active_next_o   = alloc_valid_i || (active ? !idle_next : wake_next);
   assign line_o          = line_q;
   assign merge_ok_o      = active && open_q && !err_q && (count_q < MSHR_SLOT_W'(MSHR_SLOTS));
   assign way_reserved_o  = active && way_valid_q;
