@@ -211,9 +211,9 @@ A fourth review covered the follow rule of the replay queue, under which a core 
    * - 24
      - A load that hit lost its fixed latency behind a waiting store to its line, or behind a replay-queue op that waited again, while the Latency section exempted only a load accepted right after a waiting load to its line. A testbench written from the specification reported both as latency failures.
      - wrong or unclear specification
-     - The Latency section exempts a load accepted in the cycle after any access to its line that has to wait. The latency check of the testbench core model exempts a hit accepted right after an access to its line that is not a load, or right after a load to its line that was not answered within 3 cycles.
-     - ``review_follow_other_line`` (hits on another line in the cycle after a load that waits for a full MSHR or a partly overlapping store, and a hit on the line of the waiting load once ready is high again, each held to 3 cycles)
-     - passes on all three builds. The exempted cases themselves have no directed test.
+     - The Latency section exempts a load accepted in the cycle after any access to its line that has to wait. A replay-queue op that waited again still took a hit of its line with it, because ready rose in the cycle after the op left the queue; the port is now closed in that cycle, so a hit is never accepted behind a replay-queue op. The latency check of the testbench core model exempts a hit only when it was accepted in the cycle after a load or store to its line, ready was low in the next cycle, and, for a load, the older load answered first and after more than 3 cycles.
+     - ``review_follow_other_line`` (hits on another line in the cycle after a load that waits for a full MSHR or a partly overlapping store, and a hit on the line of the waiting load once ready is high again, each held to 3 cycles), and the Latency tests below, which drive each exempted case and the replay-queue op that waits again
+     - passes on all three builds; the Latency tests pass on the default and nofilter builds
    * - 25
      - The exception said that a load which follows a waiting load responds after it. Both loads can merge into one MSHR, and the beats of a Fill come in any order, so the second load can respond first.
      - wrong or unclear specification
@@ -253,7 +253,7 @@ These tests check the Latency section of the *Bushbaby-L1D interface specificati
      - passes
    * - ``latency_rewait_evict``
      - a load that partly overlaps an entry held behind an older entry to a line in the victim buffer, with hits on its line sent in every cycle that ready allows, or once at an offset of 2 to 9 cycles
-     - fails, listed as known. The hits were accepted 4, 7 or 10 cycles after the load, where ready rose during the wait, and each was held behind it for 87 to 99 cycles
+     - passes. Before the port was closed in the cycle after a replay-queue op leaves S0, the hits were accepted 4, 7 or 10 cycles after the load, where ready rose during the wait, and each was held behind it for 87 to 99 cycles
    * - ``latency_rewait_no_mshr``
      - the same load held behind an older entry that waits for a free MSHR while 8 misses wait for their Fills
-     - fails, listed as known. The hit accepted 4 cycles after the load is held for 134 to 147 cycles
+     - passes. Before the same change, the hit accepted 4 cycles after the load was held for 134 to 147 cycles
