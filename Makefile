@@ -86,6 +86,15 @@ model:
 	  --output $(BUILD)/model/pipeline.c
 	cc -O2 -mcx16 -o $(BUILD)/model/pipeline $(BUILD)/model/pipeline.c -lpthread
 	time $(BUILD)/model/pipeline
+	@echo "model: pipeline model, three accesses with the last one a load"
+	sed -e 's/^  CORE_OPS: 2;$$/  CORE_OPS: 3;/' -e 's/^  LAST_LOADS: 0;$$/  LAST_LOADS: 1;/' \
+	  dv/model/bb_l1d_pipeline.m > $(BUILD)/model/pipeline3.m
+	grep -q '^  CORE_OPS: 3;$$' $(BUILD)/model/pipeline3.m
+	grep -q '^  LAST_LOADS: 1;$$' $(BUILD)/model/pipeline3.m
+	rumur $(BUILD)/model/pipeline3.m --threads 2 --deadlock-detection off \
+	  --output $(BUILD)/model/pipeline3.c
+	cc -O2 -mcx16 -o $(BUILD)/model/pipeline3 $(BUILD)/model/pipeline3.c -lpthread
+	time $(BUILD)/model/pipeline3
 
 # Protocol model at three addresses, which shows deadlocks across the victim buffer (about
 # eleven minutes on 8 cores, so it is kept out of make model)

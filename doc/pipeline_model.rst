@@ -22,7 +22,7 @@ Victim copy reader                 takes a request only when idle, reads when it
 Fill buffer port B                 a late answer read while the late answer register is empty, else an install read while the free count is not zero, both chosen from flops
 Late answer register               loaded in the cycle after its read, answers when neither the pipeline nor a DAT flit answers
 Store buffer                       ordered entries, coalescing, drain in flight, redrain after a merge in the issue cycle, full and partial overlap
-Replay queue                       diverted S1 op ahead of its S0 follower, which follows only to the same line, one hold cycle after a divert
+Replay queue                       diverted S1 op at the head, ahead of its S0 follower and of the entries left, the follower only on the same line, one hold cycle after a divert
 MSHR file                          slots with pending, waiting, late, issued and done status, the op register with its replay lock, evict, install read and push with the store overlay, the install op after the done pulse, grant, replay, retirement and ACK, the Shared fill that goes on to an Upgrade, and a line lost to a snoop
 Victim buffer                      allocation in S2, copy through the copy reader, writeback or EvictClean, snoop answers from the entry
 Snoop controller                   duplicate tag read (delayed by an install op in S0), lookup, snoop op, response
@@ -43,11 +43,22 @@ Constant           Value   Meaning
 ``RQ_COUNT``       2       replay queue entries
 ``BURST_TAIL``     1       cycles a snoop burst keeps its bank after the first read
 ``CORE_OPS``       2       core accesses in one run
+``LAST_LOADS``     0       accesses at the end of a run that can only be loads
 ``PEER_STORES``    1       stores by another cache in one run
 ``INSTALL_SLOTS``  2       install write queue entries, and the start of the free count
 ================== ======= ===========================================================
 
 Two line addresses and two data values are scalarsets. The start state chooses whether the two lines share a utag, which gives both predicted and phased hits.
+
+``make model`` runs the model twice. The first run uses the values in the table. The second run is generated from the same file with ``CORE_OPS`` set to 3 and ``LAST_LOADS`` set to 1, so the third access of a run is always a load. Every other constant and every rule is the same.
+
+The third access is restricted because a load request has two forms where a store has eight (line, value, and full or partial), and a load never adds a store buffer entry. The run then stays near 2.5 million states, against 10.7 million for three unrestricted accesses (see Larger runs), and its liveness pass finishes in time. The follow rule is still reached, because an op is diverted only when an earlier access holds something it must wait for (a store buffer entry, an MSHR or a victim entry). The first two accesses set up the divert, and the third is the op in S0 when it happens. The run reaches all three cases below, each recorded by a cover.
+
+* A load to another line goes on to S1 past the diverted op.
+* A load to the same line follows the diverted op into the queue.
+* A diverted op enters the queue ahead of an op that is already in it.
+
+Rumur reports a cover that is never hit as an error, so the run fails when the follow rule is not reached. The two-access run reaches none of these cases (a copy without the guard reports all three as not hit), and there the three covers count as hit. Runs whose third access is a store are not checked by ``make model``.
 
 The install write queue has two entries instead of the four of the design. With one-dword lines an install is one beat, and an MSHR has at most one beat between its port B read and its done pulse, so the two MSHRs never have more than two beats in flight. At this size the free count therefore never stops an install read.
 
@@ -61,9 +72,9 @@ The following are left out to keep the run under five minutes, or because anothe
 * Error fills and EvictAck errors. The protocol model covers them.
 * Lines of more than one dword. Every burst, install and victim copy is one beat, so the snoop burst tail is the only multi-cycle burst, and the copy reader never pauses in the middle of a line.
 * The held LR ACK, the evict retry back-off, REQ and SRSP credits, and the response register port shared with late answers beyond one answer per cycle.
-* More than two core accesses and one peer store per run. The larger runs below are made by hand.
+* More than three core accesses, a store as the third access, and more than one peer store per run. The larger runs below are made by hand.
 
-At this size the evict retry, a core or replay-queue op to another line that goes on past a diverted op, a snoop op that reads a victim before its copy, a predicted load that takes its data from the write register, a full install write queue, a late answer that waits in its register, and an install read ahead of a late answer are not reached. With three accesses a late answer waits in its register and an op to another line goes on past a diverted op.
+In the two-access run the evict retry, an op that goes on past or follows a diverted op, a snoop op that reads a victim before its copy, a predicted load that takes its data from the write register, a full install write queue, a late answer that waits in its register, and an install read ahead of a late answer are not reached. The three-access run reaches the follow rule as described under Size. It has no covers for the other cases in this list.
 
 Invariants
 ----------
@@ -78,26 +89,27 @@ memory holds the latest value                    unless a dirty line, live dirty
 a live dirty victim holds the latest value       victim data that the home still needs is current
 stores take effect in program order              with no store pending, the latest value is the youngest store's
 every load returns its value                     the youngest older store's value, or the coherent value
+the replay queue keeps program order per line    the S1 op and the queue entries to one line are in program order
 every accepted access completes                  from every state, a state is reachable with the pipeline, queue, buffer and MSHRs empty
 ================================================ ==================================================================
 
-The load check uses a ghost value on each load. It is set when the core request is accepted (the youngest pending older store, else the latest value) and follows a peer store. A peer store is allowed only while no store of this cache to the line is pending. Besides the invariants, the cycle rule asserts that a store is written only into M or E, that the write register is never overwritten, that no pipeline read meets a snoop burst on its bank, that a snoop op finds its own line in its way, that an MSHR replay is never dropped, and that the replay queue never overflows. It also asserts that the install hold is high in every cycle where a snoop op waits, is in S0 or is in S1, that no beat is pushed into a full install write queue, that the late answer register is never overwritten, and that every done pulse, copy beat and late answer finds its MSHR, entry or slot waiting for it.
+The queue check uses a ghost order number, which is set when the core request is accepted and cleared when the access moves into an MSHR. The load check uses a ghost value on each load. It is set when the core request is accepted (the youngest pending older store, else the latest value) and follows a peer store. A peer store is allowed only while no store of this cache to the line is pending. Besides the invariants, the cycle rule asserts that a store is written only into M or E, that the write register is never overwritten, that no pipeline read meets a snoop burst on its bank, that a snoop op finds its own line in its way, that an MSHR replay is never dropped, and that the replay queue never overflows. It also asserts that the install hold is high in every cycle where a snoop op waits, is in S0 or is in S1, that no beat is pushed into a full install write queue, that the late answer register is never overwritten, and that every done pulse, copy beat and late answer finds its MSHR, entry or slot waiting for it.
 
 Larger runs
 -----------
 
-You can run a larger copy of the model by hand, with the liveness property removed. The following copies were made from this model, with two covers added for the same-line follow rule: an op to another line goes on past a diverted op, and a diverted core op enters the queue ahead of an older op.
+You can run a larger copy of the model by hand, with other values of the constants in a generated copy, as ``make model`` does for its second run. The following copies were run on 2 threads on the shared machine.
 
-==================================================== ============ ======== ====================================
-Copy                                                 States       Time     Result
-==================================================== ============ ======== ====================================
-``CORE_OPS`` 3                                       10,660,706   171 s    no error
-``CORE_OPS`` 5, store rule removed, no peer store    867,783      20 s     no error
-==================================================== ============ ======== ====================================
+=============================================================== ============ ======== ====================================
+Copy                                                            States       Time     Result
+=============================================================== ============ ======== ====================================
+``CORE_OPS`` 3, ``LAST_LOADS`` 0, liveness property removed     10,661,030   230 s    no error
+``CORE_OPS`` 5, ``LAST_LOADS`` 5, ``PEER_STORES`` 0             957,501      28 s     five covers not hit
+=============================================================== ============ ======== ====================================
 
-The first copy ran on 4 threads and the second on 2, both on the shared machine. Both reach the first cover. The three-access copy in the table had only the first cover, and a rerun with the second one explored the same states and reported it as not hit, which rumur counts as an error. The five-load copy reaches the second cover, reports the five covers that need a store as not hit, and reports no other error.
+The unrestricted three-access copy reaches every cover. With its liveness property it explored the same states in 242 s, but the final liveness pass of rumur, which runs on one thread, had proved only 524,979 of 10,287,766 constraints after a further 137 s, and the run was stopped. The five-load copy keeps its liveness property and proves it. It reaches the three follow covers, reports the five covers that need a store as not hit, which rumur counts as errors, and reports no other error.
 
-Note that the replay queue is in program order only per line. An op that goes on past a diverted op to another line can wait in S1 in the next cycle, and it then enters the queue ahead of the older op. Plain loads and stores to different lines may take effect out of order, so the invariants still hold, but the *Bushbaby-L1D architecture* (Replay queue) still calls the queue in-order and should say whether a diverted op enters at its head, as in the model, or at its tail.
+Note that the replay queue is in program order only per line. An op that goes on past a diverted op to another line can wait in S1 in the next cycle, and it then enters the queue ahead of the older op, as the *Bushbaby-L1D architecture* (Replay queue) allows. Plain loads and stores to different lines may take effect out of order, so the data invariants still hold.
 
 Before the late answer rule below was applied, the five-load copy stopped after 78,096 states at a late answer read issued while the register is empty by its own flop although the read of the previous cycle has not yet reached the register. The case is as follows.
 
@@ -105,28 +117,63 @@ Before the late answer rule below was applied, the five-load copy stopped after 
 #. In cycle N+1 slot 0 reads port B. In cycle N+2 the register is still empty, so slot 1 reads port B, and the data of slot 0 enters the register.
 #. In cycle N+3 another predicted hit loads the core response register, so the register keeps the answer of slot 0, and the data of slot 1 is loaded over it.
 
-The load in slot 0 is then never answered. The *Bushbaby-L1D architecture* now lets the next late answer read port B only while the register is empty and no late answer read was issued in the previous cycle, both by their own flops (Fill buffer and early answers), and the model applies that rule. The five-load copy in the table has it and passes, and in it an install read also goes ahead of a late answer.
+The load in slot 0 is then never answered. The *Bushbaby-L1D architecture* now lets the next late answer read port B only while the register is empty and no late answer read was issued in the previous cycle, both by their own flops (Fill buffer and early answers), and the model applies that rule. The five-load copy in the table has it and passes. An earlier run of that copy also showed an install read going ahead of a late answer.
 
 How to run it
 -------------
 
-``make model`` runs this model after the protocol model, with the following commands.
+``make model`` runs this model after the protocol model, first with two accesses and then with three, using the following commands.
 
 .. code-block:: sh
 
    rumur dv/model/bb_l1d_pipeline.m --threads 4 --deadlock-detection off \
-       --output build/pipemodel/pipe.c
-   cc -O2 -mcx16 -o build/pipemodel/pipe build/pipemodel/pipe.c -lpthread
-   build/pipemodel/pipe
+       --output build/model/pipeline.c
+   cc -O2 -mcx16 -o build/model/pipeline build/model/pipeline.c -lpthread
+   build/model/pipeline
+   sed -e 's/^  CORE_OPS: 2;$/  CORE_OPS: 3;/' -e 's/^  LAST_LOADS: 0;$/  LAST_LOADS: 1;/' \
+       dv/model/bb_l1d_pipeline.m > build/model/pipeline3.m
+   rumur build/model/pipeline3.m --threads 2 --deadlock-detection off \
+       --output build/model/pipeline3.c
+   cc -O2 -mcx16 -o build/model/pipeline3 build/model/pipeline3.c -lpthread
+   build/model/pipeline3
 
-Deadlock detection is off because the clock rule always fires. A drained pipeline then repeats its own state, which rumur would report as stuck. Progress is checked by the liveness property instead. The run uses at most 4 threads.
+The generated file is placed in the build folder and is not committed. The target checks that both constants were replaced before it runs rumur, so a change to either line of the model fails the target instead of running the two-access model twice.
 
-The last run explored 275,550 states (461,112 rules fired) in 19.4 s on 4 threads and found no error. Every cover in the model was reached and every liveness constraint was proved. The protocol model explored 1,275 states in 0.1 s. The whole ``make model`` took 2 min 16 s, most of it in the two compiles, on a machine with a load average of about 14 and the three-access copy running beside it.
+Deadlock detection is off because the clock rule always fires. A drained pipeline then repeats its own state, which rumur would report as stuck. Progress is checked by the liveness property instead.
+
+Both runs must finish within five minutes on 2 cores. The last ``make model`` gave the following figures, on a machine with a load average of about 8. Both runs found no error, reached every cover and proved every liveness constraint.
+
+=========================== ============ ============ ========= ========
+Run                         States       Rules fired  Threads   Time
+=========================== ============ ============ ========= ========
+protocol model              1,275        3,527        default   0.05 s
+pipeline, two accesses      275,550      461,112      4         11 s
+pipeline, three accesses    2,503,418    4,331,040    2         141 s
+=========================== ============ ============ ========= ========
+
+The whole ``make model`` took 4 min 44 s, including the three compiles of about a minute each. Run on 2 threads, the two-access model took 14 s.
+
+The first three-access run failed its liveness property. The model let the op register keep its replay lock after the locked MSHR had no op left, and with two MSHRs it then never looked at the other one, which waited with its install op forever. The MSHR file keeps the lock only while the locked entry still asks for an op, so this was an error in the model, and the model now does the same. The change leaves the two-access run at 275,550 states. The earlier hand-made three-access copy had no liveness property, so it could not see the hang.
+
+Faults planted in copies
+------------------------
+
+The following faults were placed in copies of the three-access model in the build folder. Each copy fails.
+
+============================================================ =======================================================================
+Fault                                                        Result
+============================================================ =======================================================================
+an op to another line follows a diverted op into the queue   the cover for an op to another line that goes on past a diverted op is not hit, after 2,501,986 states
+a diverted op enters the queue at the tail                   the queue order check fails after 146,007 states, when a load to line A is diverted again and placed behind a younger load to A
+an op to the same line goes on past a diverted op            the queue order check fails after 215 states
+============================================================ =======================================================================
+
+The first fault only costs cycles, so no data check can see it, and the cover is the only check that fails. Without the queue order check, the second fault passed every other invariant of the three-access run.
 
 Decisions the specification must state
 ---------------------------------------
 
-The model had to take the following decisions. The first seven are what the pipeline does as built. The others are the model's reading of rules whose timing the specification leaves open.
+The model had to take the following decisions. The first eight are what the pipeline does as built. The others are the model's reading of rules whose timing the specification leaves open.
 
 * The victim is an empty unreserved way first, then the PLRU way when it is unreserved, then the lowest unreserved way.
 * The forced store drain does not take S0 ahead of the core. The core is kept out by core ready, which is low while the store buffer is full or the replay queue holds an op.
@@ -135,6 +182,7 @@ The model had to take the following decisions. The first seven are what the pipe
 * A diverted op and its S0 follower enter the replay queue ahead of the entries already in it.
 * The MSHR sends its ACK only after the pipeline has accepted its install or grant op.
 * An MSHR replay that cannot complete in S1 is reported done and dropped, so the pipeline relies on the home holding the line until the ACK.
+* The op register keeps its replay lock only while the locked MSHR still asks for an op. Otherwise the next op is chosen round robin.
 * The data of a port B read enters the install write queue or the late answer register at the end of the cycle after the read.
 * The store overlay of an install beat is taken from the slots as they are in the cycle of the push, so a merge in the cycle of the read is overlaid.
 * An install read does not wait for the late loads of its MSHR. The overlay stops at a late load that is not yet answered.

@@ -93,7 +93,7 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make sy
 | the flow reports one slack per check | the flow's reports give the worst setup and the worst hold path over both corners and name the corner, so `make synth` and `make pnr` cannot print a separate slack for the other corner |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
-| the pipeline model is small | `make model` runs it with two accesses per run. At that size an op to another line never passes a diverted op, so the replay-queue follow rule on one line is checked only by a larger copy run by hand (three accesses, safety only, no error), as `doc/pipeline_model.rst` describes |
+| the pipeline model is small | `make model` runs it with two accesses per run and again with three, where the third access is always a load. The three-access run, with its liveness property, reaches both outcomes of the replay-queue follow rule (a load to another line goes on past a diverted op, a load to the same line follows it) and checks that the queue keeps program order on each line. Runs with a store as the third access, with more than three accesses or more than one peer store, and lines of more than one dword are not checked by `make model`, as the *Access pipeline model* (Size, What the model leaves out) describes |
 | the formal proofs have wall-clock limits | on a heavily loaded machine the victim buffer and MSHR file proofs can reach their 300 s limits, and a limit that is reached fails `make formal` |
 | one mutant is waived | m027 in `dv/mutants/mutants.tsv`, with its reason |
 | open store-drain slots are often lost | a store drain that bids for a slot left by the core is cancelled when the core sends a request in that slot after all, and the store buffer offers the entry again two cycles later. No target depends on it |
