@@ -1607,8 +1607,9 @@ begin
   holdNext := soon | snpPhase = SnpOp;
   snoopHold := holdNext;
 
-  -- Core ready, never from this cycle's request
-  readyNext := rqEmptyNext & snpPhase != SnpOp & !soon & !(opValid & !mshrGrant) & !sbFull
+  -- Core ready, never from this cycle's request, and closed in the cycle after a replay-queue
+  -- op leaves S0
+  readyNext := rqEmptyNext & !rqGrant & snpPhase != SnpOp & !soon & !(opValid & !mshrGrant) & !sbFull
                & !(s0.valid & s0.phased) & !s1Snoop & !burstBusy;
   ready := readyNext;
 
