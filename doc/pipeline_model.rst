@@ -177,7 +177,7 @@ The model had to take the following decisions. The first eight are what the pipe
 
 * The victim is an empty unreserved way first, then the PLRU way when it is unreserved, then the lowest unreserved way.
 * The forced store drain does not take S0 ahead of the core. The core is kept out by core ready, which is low while the store buffer is full or the replay queue holds an op.
-* Core ready is also low in the cycle before a snoop op becomes valid, and in the cycle after a replay-queue op leaves S0. At the sizes of ``make model`` the second rule does not change the state count (275,550 and 2,503,418 states with and without it): a copy with a cover shows that ready would rise in the cycle after a replay-queue op in 160 states of the two-access run, but in every such state the core has no access left to send, so the value of ready decides nothing there.
+* Core ready is also low in the cycle before a snoop op becomes valid, and in the cycle after a replay-queue op leaves S0. At the sizes of ``make model`` the second rule does not change the state count (275,550 and 2,503,418 states with and without it): a copy with a cover shows that ready would rise in the cycle after a replay-queue op in 160 states of the two-access run, but a second cover that also asks for an access left to send is never hit, so the value of ready decides nothing there. The three-access run was not probed this way; its count is the same with and without the rule.
 * A snoop op with the way known decides on the state of that way alone, without a tag compare in S1.
 * A diverted op and its S0 follower enter the replay queue ahead of the entries already in it.
 * The MSHR sends its ACK only after the pipeline has accepted its install or grant op.
