@@ -138,6 +138,51 @@ proc timing {name bound} {
   }
 }
 
+# Report the worst setup and hold slack of every corner, written by the flow's hook
+proc corner_timing {name metrics_name} {
+  if {![read_file $name text]} {
+    return
+  }
+  set corner ""
+  foreach line [split [string trim $text] "\n"] {
+    if {[regexp {^Corner: (\S+)$} $line -> corner]} {
+      continue
+    }
+    if {$corner eq "" || ![regexp {^worst slack (max|min) (-?[0-9]+\.[0-9]+)$} $line -> check slack]} {
+      fail "$name: cannot parse \"$line\""
+    } elseif {[info exists slacks($corner,$check)]} {
+      fail "$name gives the $check slack of corner $corner twice"
+    } elseif {abs($slack) > 1e6} {
+      fail "$name: corner $corner has no timed $check path"
+    } else {
+      set slacks($corner,$check) $slack
+    }
+  }
+
+  # Both corners must be there, and their worst must be the flow's own figure
+  set have_metrics [read_file $metrics_name metrics]
+  foreach {check label key} {max setup globalroute__timing__setup__ws min hold globalroute__timing__hold__ws} {
+    set worst ""
+    foreach corner {slow fast} {
+      if {![info exists slacks($corner,$check)]} {
+        fail "$name has no $check slack for corner $corner"
+        continue
+      }
+      figure "worst $label slack, $corner corner" $slacks($corner,$check) ns slack
+      if {$worst eq "" || $slacks($corner,$check) < $worst} {
+        set worst $slacks($corner,$check)
+      }
+    }
+    if {!$have_metrics || $worst eq ""} {
+      continue
+    }
+    set flow_worst [metric $metrics $metrics_name $key]
+    if {$flow_worst ne "" && abs($flow_worst - $worst) > 0.001} {
+      fail "worst $label slack of the corners, $worst ns, is not the flow's $flow_worst ns in $metrics_name"
+    }
+  }
+}
+
 switch $stage {
   synth {
     # Read the cells and area of the whole netlist from the synthesis statistics
@@ -193,8 +238,8 @@ switch $stage {
       figure "cell area" [metric $text 5_1_grt.json globalroute__design__instance__area] um2 none
     }
 
-    # Check the last timing report of the route step, taken after global routing
-    timing 5_global_route.rpt slack
+    # Check the slack of each corner after global routing, the last timing of the route step
+    corner_timing 5_global_route_corner_slack.rpt 5_1_grt.json
   }
   default {
     fail "unknown stage \"$stage\", expected synth or route"

@@ -37,6 +37,9 @@ export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
 # Timing corners
 export CORNERS = slow fast
 
+# The flow reports the worst slack over all corners only, so a hook adds the worst slack of each.
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/corner_slack.tcl
+
 # Floorplan
 export DIE_AREA          ?= 0 0 2600 2400
 export CORE_AREA         ?= 20 20 2580 2380
