@@ -91,7 +91,8 @@ proc metric {text name key} {
     return ""
   }
   set value [string trim [lindex $matches end]]
-  if {![string is double -strict $value]} {
+  # Take plain numbers only, because Tcl also reads nan and inf as doubles
+  if {![regexp {^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$} $value]} {
     fail "$name: cannot parse $key value \"$value\""
     return ""
   }
@@ -217,25 +218,33 @@ switch $stage {
     if {[read_file 5_route_drc.rpt text]} {
       figure "router DRC report entries" [regexp -all -line {^\s*violation type:} $text] "" zero
     }
-    if {[read_file 5_2_route.json text]} {
-      figure "router DRC violations" [metric $text 5_2_route.json detailedroute__route__drc_errors] "" zero
+    if {[read_file 5_2_route.json route_metrics]} {
+      figure "router DRC violations" [metric $route_metrics 5_2_route.json detailedroute__route__drc_errors] "" zero
     }
 
     # Read the flow's check that every net is routed, which runs just before its area report
     if {[read_file 5_2_route.log text]} {
+      set areas [regexp -all -inline -line {^Design area ([0-9.]+) um\^2 [0-9.]+% utilization\.$} $text]
       if {[string match "*Design has unrouted nets*" $text]} {
         fail "5_2_route.log: the flow found unrouted nets"
-      } elseif {![regexp -line {^Design area [0-9.]+ um\^2 [0-9.]+% utilization\.$} $text]} {
+      } elseif {$areas eq ""} {
         fail "5_2_route.log has no result of the routed check"
       } else {
         figure "unrouted nets" 0 "" zero
+        set routed_area [lindex $areas end]
       }
     }
 
-    # Read the cells and area after the last timing repair
+    # Read the cells after the last timing repair, the diodes added in routing and the routed area
     if {[read_file 5_1_grt.json text]} {
-      figure "cells, macros included" [metric $text 5_1_grt.json globalroute__design__instance__count] "" none
-      figure "cell area" [metric $text 5_1_grt.json globalroute__design__instance__area] um2 none
+      figure "cells after timing repair" [metric $text 5_1_grt.json globalroute__design__instance__count] "" none
+      figure "cell area after timing repair" [metric $text 5_1_grt.json globalroute__design__instance__area] um2 none
+    }
+    if {[info exists route_metrics]} {
+      figure "antenna diodes added in routing" [metric $route_metrics 5_2_route.json detailedroute__antenna_diodes_count] "" none
+    }
+    if {[info exists routed_area]} {
+      figure "cell area after routing" $routed_area um2 none
     }
 
     # Check the slack of each corner after global routing, the last timing of the route step
