@@ -52,18 +52,40 @@ The ports, messages, registers and rules that you need to integrate or verify th
 | `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
 | `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
 | `make synth` | synthesis on IHP SG13G2 and the flow's own post-synthesis timing, then the cell count, area and worst setup and hold slack read from the flow's reports (outside CI) |
-| `make pnr` | the layout flow from floorplan to routing, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack (outside CI) |
+| `make pnr` | the layout flow from floorplan to routing, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack at either corner (outside CI) |
 | `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
 
-`make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The Verilator build of the netlist takes 14 to 18 minutes with `JOBS=2` on a loaded machine. The flow's timing reports give the worst setup and hold path over both corners and name the corner it is at, so `make synth` and `make pnr` print one slack per check with its corner.
+`make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The Verilator build of the netlist takes 14 to 18 minutes with `JOBS=2` on a loaded machine. The flow's post-synthesis report gives the worst setup and hold path over both corners and names the corner it is at, so `make synth` prints one slack per check with its corner.
+
+`make pnr` runs the flow to the routed design and then checks the flow's own files with `syn/check_reports.tcl`. The check fails when a file, a section or a figure is missing or cannot be parsed, and when a figure is out of bounds:
+
+| Figure | Read from | Bound |
+|---|---|---|
+| router DRC violations | the violation entries of `5_route_drc.rpt` and `detailedroute__route__drc_errors` in `5_2_route.json` | 0 in both |
+| unrouted nets | the flow's routed check in `5_2_route.log`, which stops the flow with "Design has unrouted nets" and is otherwise followed by the design area line | 0 |
+| worst setup slack, slow and fast corner | `5_global_route_corner_slack.rpt` | at least 0 ns |
+| worst hold slack, slow and fast corner | as above | at least 0 ns |
+| cells and area after the last timing repair | `globalroute__design__instance__count` and `globalroute__design__instance__area` in `5_1_grt.json` | reported |
+| antenna diodes added by the router's antenna repair | `detailedroute__antenna_diodes_count` in `5_2_route.json` | reported |
+| cell area after routing | the design area line of `5_2_route.log` | reported |
+
+A metric that the flow writes more than once is taken from its last entry, because the router runs again after each antenna repair. A metric must be a plain number, so `nan` or `inf` fails. The flow's metrics give the worst slack over all corners only, so `syn/corner_slack.tcl` is hooked in after global routing (`POST_GLOBAL_ROUTE_TCL`) and writes the worst setup and hold slack of each corner. The worse of the two corners must agree with the flow's own `globalroute__timing__setup__ws` and `globalroute__timing__hold__ws` to within 1 ps. Note that these slacks are on global-routing parasitics, because the route step of the flow does not extract the routed wires. The flow's RC extraction runs only in its final report, which `make pnr` does not run.
+
+To run the flow on one unit, give the top and a floorplan that fits it. The store buffer was run with:
+
+```
+make pnr SYN_TOP=bb_store_buffer SYN_CORES=2 DIE_AREA="0 0 600 600" CORE_AREA="20 20 580 580"
+```
+
+A unit without macros needs no other change, because the macro placement and the SRAM power grid find no macros and do nothing. Choose a core in which the synthesized cells fill well under the placement density of 0.60. When they do not, the placer raises the density on its own (warning GPL-0302 in `3_3_place_gp.log`) and the run no longer uses the density of the block. The synthesized store buffer fills 86% of a 360 µm square core, and 35% of the 560 µm core above. Its run took 78 minutes with `SYN_CORES=2` on a loaded machine, of which global routing took 15 and detailed routing 57, most of it in pin access and in the second routing pass after the antenna repair.
 
 A full `.ci/run` in a fresh clone took 30 minutes of wall time and 123 CPU minutes on an 8-core machine that was also running a soak with three simulations, so about an hour is expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
 
 ## Measured results
 
-The figures of `make test`, `make coverage`, `make model`, `make soak`, `make synth` and `make gates` were measured on the design as it is in this repository. The placement figures come from the flow's placement steps on an earlier state of the pipeline, which had the same bank, install and late-answer structure but not yet the last two pipeline changes (snoop announce at arrival, and the replay-queue follow rule on one line).
+The figures of `make test`, `make coverage`, `make model`, `make soak`, `make synth` and `make gates` were measured on the design as it is in this repository. The layout figures of the store buffer come from `make pnr` on that unit alone, as given above. The placement figures of the block come from the flow's placement steps on an earlier state of the pipeline, which had the same bank, install and late-answer structure but not yet the last two pipeline changes (snoop announce at arrival, and the replay-queue follow rule on one line).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -81,6 +103,9 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make sy
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on the design before the pipeline changes, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
 | cells and area after synthesis, macros included | reported | 165,900 cells, 3.69 mm² (91,006 of them are buffers, which global placement removes) | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
+| store buffer alone, routed on a 600 µm square die: router DRC violations and unrouted nets | 0 each | 0 and 0, after 4 antenna diodes and a second routing pass | `make pnr SYN_TOP=bb_store_buffer` |
+| the same, worst setup and hold slack after global routing, slow and fast corner | at least 0 ns | setup 0.108 ns slow and 3.012 ns fast, hold 0.240 ns slow and 0.211 ns fast | as above |
+| the same, cells and area | reported | 6,275 cells and 108,037 µm² after timing repair, 108,058 µm² after routing | as above |
 | worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −2.14 ns (−5.90 ns before the bank and install handshakes were registered) | the flow's report after detailed placement in `make pnr` |
 | total negative setup slack after placement | reported | −1,435 ns (−4,700 ns before) | as above |
 
@@ -89,8 +114,10 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make sy
 | Issue | Reason |
 |---|---|
 | 80 MHz is not met | after detailed placement the worst setup slack is −2.14 ns at the slow corner. Two path groups fail. The core request (valid 3.75 ns into the cycle) runs through the set select of the utag and state read, the utag compare and the bank select into the data bank's address and enable, arriving at 13.9 ns against 11.8 ns required. The tag macro output runs through the tag compare and the S1 decision into the merge and allocation flops of the MSHR entries (−2.08 ns). The bank install and copy handshakes, the fill buffer port B and the late answers are no longer on a failing path. The next steps are a shallower prediction path (one-hot utag match straight into the per-bank enable and row) and a registered S1 request to the MSHR file |
-| `make pnr` has not been run to the end | the layout of the whole block ran through placement only; clock tree, routing and the routed checks have not been run. The synthesized logic is about 74,900 cells without buffers, well above 40,000, and the clock tree step alone of an earlier run took over 40 minutes on a shared machine |
-| the flow reports one slack per check | the flow's reports give the worst setup and the worst hold path over both corners and name the corner, so `make synth` and `make pnr` cannot print a separate slack for the other corner |
+| `make pnr` has not been run to the end | the layout of the whole block ran through placement only; clock tree, routing and the routed checks have not been run. The synthesized logic is about 74,900 cells without buffers, well above 40,000, and the clock tree step alone of an earlier run took over 40 minutes on a shared machine. The flow and the routed checks have been run to the end on the store buffer alone |
+| `make synth` reports one slack per check | the flow's post-synthesis report gives the worst setup and the worst hold path over both corners and names the corner, so `make synth` cannot print a separate slack for the other corner. `make pnr` prints both corners from its hook |
+| the router's DRC count is not a sign-off check | the detailed router skips the LEF58 enclosure rules without a cut class on Cont, Via1 to Via4, TopVia1 and TopVia2 (warning DRT-0349), and `make pnr` runs no KLayout DRC against the IHP rule deck |
+| `make pnr` checks the slack of global routing | the route step of the flow times the design on global-routing parasitics and does not extract the routed wires, so the slack of the routed design is not checked |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
 | the pipeline model is small | `make model` runs it with two accesses per run. At that size an op to another line never passes a diverted op, so the replay-queue follow rule on one line is checked only by a larger copy run by hand (three accesses, safety only, no error), as `doc/pipeline_model.rst` describes |
