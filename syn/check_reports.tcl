@@ -91,7 +91,8 @@ proc metric {text name key} {
     return ""
   }
   set value [string trim [lindex $matches end]]
-  if {![string is double -strict $value]} {
+  # Take plain numbers only, because Tcl also reads nan and inf as doubles
+  if {![regexp {^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$} $value]} {
     fail "$name: cannot parse $key value \"$value\""
     return ""
   }
@@ -138,6 +139,51 @@ proc timing {name bound} {
   }
 }
 
+# Report the worst setup and hold slack of every corner, written by the flow's hook
+proc corner_timing {name metrics_name} {
+  if {![read_file $name text]} {
+    return
+  }
+  set corner ""
+  foreach line [split [string trim $text] "\n"] {
+    if {[regexp {^Corner: (\S+)$} $line -> corner]} {
+      continue
+    }
+    if {$corner eq "" || ![regexp {^worst slack (max|min) (-?[0-9]+\.[0-9]+)$} $line -> check slack]} {
+      fail "$name: cannot parse \"$line\""
+    } elseif {[info exists slacks($corner,$check)]} {
+      fail "$name gives the $check slack of corner $corner twice"
+    } elseif {abs($slack) > 1e6} {
+      fail "$name: corner $corner has no timed $check path"
+    } else {
+      set slacks($corner,$check) $slack
+    }
+  }
+
+  # Both corners must be there, and their worst must be the flow's own figure
+  set have_metrics [read_file $metrics_name metrics]
+  foreach {check label key} {max setup globalroute__timing__setup__ws min hold globalroute__timing__hold__ws} {
+    set worst ""
+    foreach corner {slow fast} {
+      if {![info exists slacks($corner,$check)]} {
+        fail "$name has no $check slack for corner $corner"
+        continue
+      }
+      figure "worst $label slack, $corner corner" $slacks($corner,$check) ns slack
+      if {$worst eq "" || $slacks($corner,$check) < $worst} {
+        set worst $slacks($corner,$check)
+      }
+    }
+    if {!$have_metrics || $worst eq ""} {
+      continue
+    }
+    set flow_worst [metric $metrics $metrics_name $key]
+    if {$flow_worst ne "" && abs($flow_worst - $worst) > 0.001} {
+      fail "worst $label slack of the corners, $worst ns, is not the flow's $flow_worst ns in $metrics_name"
+    }
+  }
+}
+
 switch $stage {
   synth {
     # Read the cells and area of the whole netlist from the synthesis statistics
@@ -172,29 +218,37 @@ switch $stage {
     if {[read_file 5_route_drc.rpt text]} {
       figure "router DRC report entries" [regexp -all -line {^\s*violation type:} $text] "" zero
     }
-    if {[read_file 5_2_route.json text]} {
-      figure "router DRC violations" [metric $text 5_2_route.json detailedroute__route__drc_errors] "" zero
+    if {[read_file 5_2_route.json route_metrics]} {
+      figure "router DRC violations" [metric $route_metrics 5_2_route.json detailedroute__route__drc_errors] "" zero
     }
 
     # Read the flow's check that every net is routed, which runs just before its area report
     if {[read_file 5_2_route.log text]} {
+      set areas [regexp -all -inline -line {^Design area ([0-9.]+) um\^2 [0-9.]+% utilization\.$} $text]
       if {[string match "*Design has unrouted nets*" $text]} {
         fail "5_2_route.log: the flow found unrouted nets"
-      } elseif {![regexp -line {^Design area [0-9.]+ um\^2 [0-9.]+% utilization\.$} $text]} {
+      } elseif {$areas eq ""} {
         fail "5_2_route.log has no result of the routed check"
       } else {
         figure "unrouted nets" 0 "" zero
+        set routed_area [lindex $areas end]
       }
     }
 
-    # Read the cells and area after the last timing repair
+    # Read the cells after the last timing repair, the diodes added in routing and the routed area
     if {[read_file 5_1_grt.json text]} {
-      figure "cells, macros included" [metric $text 5_1_grt.json globalroute__design__instance__count] "" none
-      figure "cell area" [metric $text 5_1_grt.json globalroute__design__instance__area] um2 none
+      figure "cells after timing repair" [metric $text 5_1_grt.json globalroute__design__instance__count] "" none
+      figure "cell area after timing repair" [metric $text 5_1_grt.json globalroute__design__instance__area] um2 none
+    }
+    if {[info exists route_metrics]} {
+      figure "antenna diodes added in routing" [metric $route_metrics 5_2_route.json detailedroute__antenna_diodes_count] "" none
+    }
+    if {[info exists routed_area]} {
+      figure "cell area after routing" $routed_area um2 none
     }
 
-    # Check the last timing report of the route step, taken after global routing
-    timing 5_global_route.rpt slack
+    # Check the slack of each corner after global routing, the last timing of the route step
+    corner_timing 5_global_route_corner_slack.rpt 5_1_grt.json
   }
   default {
     fail "unknown stage \"$stage\", expected synth or route"
