@@ -81,17 +81,17 @@ make pnr SYN_TOP=bb_store_buffer SYN_CORES=2 DIE_AREA="0 0 600 600" CORE_AREA="2
 
 A unit without macros needs no other change, because the macro placement and the SRAM power grid find no macros and do nothing. Choose a core in which the synthesized cells fill well under the placement density of 0.60. When they do not, the placer raises the density on its own (warning GPL-0302 in `3_3_place_gp.log`) and the run no longer uses the density of the block. The synthesized store buffer fills 86% of a 360 µm square core, and 35% of the 560 µm core above. Its run took 78 minutes with `SYN_CORES=2` on a loaded machine, of which global routing took 15 and detailed routing 57, most of it in pin access and in the second routing pass after the antenna repair.
 
-A full `.ci/run` in a fresh clone took 30 minutes of wall time and 123 CPU minutes on an 8-core machine that was also running a soak with three simulations, so about an hour is expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
+A full `.ci/run` in a fresh clone took 31 minutes of wall time and 118 CPU minutes on an 8-core machine that was also running a whole-block layout, a soak with three simulations and a gate-level build, so about an hour is expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
 
 ## Measured results
 
-The figures of `make test`, `make coverage`, `make model`, `make soak`, `make synth` and `make gates` were measured on the design as it is in this repository. The layout figures of the store buffer come from `make pnr` on that unit alone, as given above. The placement figures of the block come from the flow's placement steps on an earlier state of the pipeline, which had the same bank, install and late-answer structure but not yet the last two pipeline changes (snoop announce at arrival, and the replay-queue follow rule on one line).
+The figures of `make test`, `make coverage`, `make model`, `make soak`, `make gates` and the block's layout were measured on the design as it is in this repository. The synthesis and layout figures of the block come from one `make pnr` run of the whole block on this design, whose synthesis step is the one of `make synth`. Its figures here end at the clock tree step, because its global routing had not finished when they were written down. Detailed routing and the routed checks of `make pnr` have not been run on the block. The layout figures of the store buffer come from `make pnr` on that unit alone, as given above.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | data-bank read enables per load, average of the pointer-chase, stack-heavy and streaming programs | at most 1.15 | 0.48 | `make test` (bank_enables) |
 | fill-link utilization, streaming 128 KiB, 40-cycle fills, 16-cycle eviction acks | at least 85% | 89.8% | `make test` (stream_bandwidth) |
-| the same with 40-cycle eviction acks | reported | 62.2% | `make test` (stream_bandwidth) |
+| the same with 40-cycle eviction acks | reported | 59.5% | `make test` (stream_bandwidth) |
 | missing snoops answered with no main tag access | at least 95% | 100% | `make test` (snoop_measure) |
 | snoop latency on a miss, in the snoop measurement | 4 cycles | 2 (3 without the snoop filter) | `make test` (snoop_measure) |
 | snoop latency with data, in the snoop measurement | 14 cycles | 12 (11 without the snoop filter) | `make test` (snoop_measure) |
@@ -99,22 +99,25 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make sy
 | line and branch coverage of `rtl/` | 90% each | 99.8%, 99.1% | `make coverage` |
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
 | pipeline model, two accesses per run | no error | no error, 275,550 states | `make model` |
+| pipeline model, three accesses per run, the third a load, with covers of both outcomes of the replay-queue follow rule | no error, every cover hit | no error, every cover hit, 2,503,418 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
-| seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on the design before the pipeline changes, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
-| cells and area after synthesis, macros included | reported | 165,900 cells, 3.69 mm² (91,006 of them are buffers, which global placement removes) | `make synth` |
+| seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on an earlier design, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
+| cells and area after synthesis, macros included | reported | 167,110 cells, 3.70 mm² (91,697 of them are buffers, which global placement removes) | `make synth` (the synthesis step of `make pnr`) |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
 | store buffer alone, routed on a 600 µm square die: router DRC violations and unrouted nets | 0 each | 0 and 0, after 4 antenna diodes and a second routing pass | `make pnr SYN_TOP=bb_store_buffer` |
 | the same, worst setup and hold slack after global routing, slow and fast corner | at least 0 ns | setup 0.108 ns slow and 3.012 ns fast, hold 0.240 ns slow and 0.211 ns fast | as above |
 | the same, cells and area | reported | 6,275 cells and 108,037 µm² after timing repair, 108,058 µm² after routing | as above |
-| worst setup slack at 80 MHz after placement, worst of both corners | at least 0 ns | −2.14 ns (−5.90 ns before the bank and install handshakes were registered) | the flow's report after detailed placement in `make pnr` |
-| total negative setup slack after placement | reported | −1,435 ns (−4,700 ns before) | as above |
+| worst setup slack at 80 MHz after detailed placement, before the flow's timing repair, worst of both corners | reported | −1.07 ns, total −50 ns (the design before the one-hot way prediction and the staged MSHR payload: −3.19 ns and −234 ns in the same flow) | `make pnr`, report of the detailed placement step |
+| setup and hold after the clock tree and the flow's timing repair, both corners | no violation | 0 setup and 0 hold violations, worst setup slack +0.01 ns (slow corner), shortest clock period 12.49 ns | `make pnr`, report of the clock tree step |
+| the same after global routing, on the design before the one-hot way prediction and the staged MSHR payload | no violation | worst setup slack −0.02 ns (one endpoint, slow corner), no hold violation | `make pnr`, report of the global routing step |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is not met | after detailed placement the worst setup slack is −2.14 ns at the slow corner. Two path groups fail. The core request (valid 3.75 ns into the cycle) runs through the set select of the utag and state read, the utag compare and the bank select into the data bank's address and enable, arriving at 13.9 ns against 11.8 ns required. The tag macro output runs through the tag compare and the S1 decision into the merge and allocation flops of the MSHR entries (−2.08 ns). The bank install and copy handshakes, the fill buffer port B and the late answers are no longer on a failing path. The next steps are a shallower prediction path (one-hot utag match straight into the per-bank enable and row) and a registered S1 request to the MSHR file |
-| `make pnr` has not been run to the end | the layout of the whole block ran through placement only; clock tree, routing and the routed checks have not been run. The synthesized logic is about 74,900 cells without buffers, well above 40,000, and the clock tree step alone of an earlier run took over 40 minutes on a shared machine. The flow and the routed checks have been run to the end on the store buffer alone |
+| 80 MHz is shown up to the clock tree only | after the clock tree, the flow's timing repair leaves no setup or hold violation at either corner on this design (worst setup slack +0.01 ns). Global routing of this design has not finished yet; the earlier design had −0.02 ns at one endpoint after global routing. The block has not been routed in detail, so the slack of the routed wires is not known. Before that repair, the tightest paths after detailed placement are the core request through the way prediction into the data bank's address and enable, and the tag macro through the tag compare into core ready (worst −1.07 ns) |
+| `make pnr` has not been run to the end on the block | the block has been laid out through global routing. Its detailed routing was started once, on the design before the one-hot way prediction and the staged MSHR payload, and stopped unfinished after 7 minutes, when the shell that ran it ended. The synthesized logic is 75,413 cells without buffers, well above 40,000, and the store buffer alone (6,275 cells) took 57 minutes of detailed routing, so the whole block does not route within one working session here, and it has not yet been laid out unit by unit. The flow and the routed checks have been run to the end on the store buffer alone |
+| the flow reports design-rule violations after the clock tree | the report after the clock tree lists 57 max-slew violations (the write-mask pins `A_BM` of the data banks, 0.80 ns against the macro's 0.60 ns), 10 max-capacitance violations and 857 max-fanout violations (clock tree leaf buffers with up to 23 sinks against a limit of 8). The flow repairs slew and capacitance again after global routing; on the earlier design that step left 5 max-slew and 2 max-capacitance violations |
 | `make synth` reports one slack per check | the flow's post-synthesis report gives the worst setup and the worst hold path over both corners and names the corner, so `make synth` cannot print a separate slack for the other corner. `make pnr` prints both corners from its hook |
 | the router's DRC count is not a sign-off check | the detailed router skips the LEF58 enclosure rules without a cut class on Cont, Via1 to Via4, TopVia1 and TopVia2 (warning DRT-0349), and `make pnr` runs no KLayout DRC against the IHP rule deck |
 | `make pnr` checks the slack of global routing | the route step of the flow times the design on global-routing parasitics and does not extract the routed wires, so the slack of the routed design is not checked |
