@@ -116,7 +116,7 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | Issue | Reason |
 |---|---|
 | 80 MHz is shown up to the clock tree only | after the clock tree, the flow's timing repair leaves no setup or hold violation at either corner on this design (worst setup slack +0.01 ns). Global routing of this design has not finished yet; the earlier design had −0.02 ns at one endpoint after global routing. The block has not been routed in detail, so the slack of the routed wires is not known. Before that repair, the tightest paths after detailed placement are the core request through the way prediction into the data bank's address and enable, and the tag macro through the tag compare into core ready (worst −1.07 ns) |
-| `make pnr` has not been run to the end on the block | this design has been laid out through the clock tree, and the earlier design through global routing. The global routing of this design needed far more congestion iterations than that of the earlier design (over 40 against 9) and had not finished when these figures were written down. Detailed routing was started once, on the design before the one-hot way prediction and the staged MSHR payload, and stopped unfinished after 7 minutes, when the shell that ran it ended. The synthesized logic is 75,413 cells without buffers, well above 40,000, and the store buffer alone (6,275 cells) took 57 minutes of detailed routing, so the whole block does not route within one working session here, and it has not yet been laid out unit by unit. The flow and the routed checks have been run to the end on the store buffer alone |
+| `make pnr` has not been run to the end on the block | this design has been laid out through the clock tree, and the earlier design through global routing. The global routing of this design needed far more congestion iterations than that of the earlier design (over 40 against 9) and had not finished when these figures were written down. Detailed routing was started once, on the design before the one-hot way prediction and the staged MSHR payload, and stopped unfinished after 7 minutes, when the shell that ran it ended. The synthesized logic is 75,413 cells without buffers, well above 40,000, and the store buffer alone (6,275 cells) took 57 minutes of detailed routing, so the whole block is not expected to route within a few hours on this machine, and it has not yet been laid out unit by unit. The flow and the routed checks have been run to the end on the store buffer alone |
 | the flow reports design-rule violations after the clock tree | the report after the clock tree lists 57 max-slew violations (the write-mask pins `A_BM` of the data banks, 0.80 ns against the macro's 0.60 ns), 10 max-capacitance violations and 857 max-fanout violations (clock tree leaf buffers with up to 23 sinks against a limit of 8). The flow repairs slew and capacitance again after global routing; on the earlier design that step left 5 max-slew and 2 max-capacitance violations |
 | `make synth` reports one slack per check | the flow's post-synthesis report gives the worst setup and the worst hold path over both corners and names the corner, so `make synth` cannot print a separate slack for the other corner. `make pnr` prints both corners from its hook |
 | the router's DRC count is not a sign-off check | the detailed router skips the LEF58 enclosure rules without a cut class on Cont, Via1 to Via4, TopVia1 and TopVia2 (warning DRT-0349), and `make pnr` runs no KLayout DRC against the IHP rule deck |
