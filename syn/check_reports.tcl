@@ -118,7 +118,7 @@ proc figure {label value unit bound} {
       set verdict ""
     }
   }
-  say [format "%-36s %12s %-3s %-5s %s" $label $value $unit $target $verdict]
+  say [format "%-42s %12s %-3s %-5s %s" $label $value $unit $target $verdict]
   if {$verdict eq "VIOLATED"} {
     fail [string trim "$label is out of bounds, $value $unit"]
   }
@@ -140,7 +140,7 @@ proc timing {name bound} {
 }
 
 # Report the worst setup and hold slack of every corner, written by the flow's hook
-proc corner_timing {name metrics_name} {
+proc corner_timing {name metrics_name stage} {
   if {![read_file $name text]} {
     return
   }
@@ -162,7 +162,7 @@ proc corner_timing {name metrics_name} {
 
   # Both corners must be there, and their worst must be the flow's own figure
   set have_metrics [read_file $metrics_name metrics]
-  foreach {check label key} {max setup globalroute__timing__setup__ws min hold globalroute__timing__hold__ws} {
+  foreach {check label key} [list max setup ${stage}__timing__setup__ws min hold ${stage}__timing__hold__ws] {
     set worst ""
     foreach corner {slow fast} {
       if {![info exists slacks($corner,$check)]} {
@@ -247,8 +247,25 @@ switch $stage {
       figure "cell area after routing" $routed_area um2 none
     }
 
-    # Check the slack of each corner after global routing, the last timing of the route step
-    corner_timing 5_global_route_corner_slack.rpt 5_1_grt.json
+    # Report the worst slack over both corners after global routing, on estimated parasitics
+    if {[read_file 5_1_grt.json text]} {
+      figure "worst setup slack after global routing" [metric $text 5_1_grt.json globalroute__timing__setup__ws] ns none
+      figure "worst hold slack after global routing" [metric $text 5_1_grt.json globalroute__timing__hold__ws] ns none
+    }
+
+    # Check the slack of each corner in the final report, on the parasitics of the routed wires
+    if {[read_file 6_report.log text]
+        && (![string match "*\\\[INFO RCX-0439\\\] Coupling Cap extraction*" $text]
+            || [string match "*Falling back to global route-based estimates*" $text])} {
+      fail "6_report.log: the final report did not extract the routed wires"
+    }
+    corner_timing 6_finish_corner_slack.rpt 6_report.json finish
+
+    # Report the design-rule violations of the routed design against the Liberty limits
+    if {[read_file 6_report.json text]} {
+      figure "max-slew violations after routing" [metric $text 6_report.json finish__timing__drv__max_slew] "" none
+      figure "max-capacitance violations after routing" [metric $text 6_report.json finish__timing__drv__max_cap] "" none
+    }
   }
   default {
     fail "unknown stage \"$stage\", expected synth or route"

@@ -37,12 +37,25 @@ export ADDITIONAL_LIBS      = $(ADDITIONAL_TYP_LIBS)
 # Timing corners
 export CORNERS = slow fast
 
-# The flow reports the worst slack over all corners only, so a hook adds the worst slack of each.
-export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/corner_slack.tcl
+# The flow reports the worst slack over all corners only, so a hook in its final report, which
+# times the design on the parasitics extracted from the routed wires, adds the worst slack of each.
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
+
+# Floorplans of the block and of each unit laid out alone, die and core corners in um
+# A unit's core is sized so that its synthesized cells fill about a third of it.
+FLOORPLAN_bb_l1d           = 0 0 2600 2400    20 20 2580 2380
+FLOORPLAN_bb_lsu           = 0 0 900 900      20 20 880 880
+FLOORPLAN_bb_arrays        = 0 0 1940 1440    20 20 1920 1420
+FLOORPLAN_bb_mshr_file     = 0 0 1500 1500    20 20 1480 1480
+FLOORPLAN_bb_victim_buffer = 0 0 860 860      20 20 840 840
+FLOORPLAN_bb_snoop_ctrl    = 0 0 1000 500     20 20 980 480
+FLOORPLAN_bb_fabric_port   = 0 0 340 340      20 20 320 320
+FLOORPLAN_bb_power_ctrl    = 0 0 440 440      20 20 420 420
+FLOORPLAN_bb_store_buffer  = 0 0 600 600      20 20 580 580
 
 # Floorplan
-export DIE_AREA          ?= 0 0 2600 2400
-export CORE_AREA         ?= 20 20 2580 2380
+export DIE_AREA          ?= $(wordlist 1,4,$(FLOORPLAN_$(SYN_TOP)))
+export CORE_AREA         ?= $(wordlist 5,8,$(FLOORPLAN_$(SYN_TOP)))
 export MACRO_PLACE_HALO   = 20 20
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PLACE_DENSITY     ?= 0.60

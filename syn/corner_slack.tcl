@@ -1,7 +1,7 @@
 # Worst slack per corner
 
-# Write the worst setup and hold slack of every corner after global routing
-set report [file join $::env(REPORTS_DIR) 5_global_route_corner_slack.rpt]
+# Write the worst setup and hold slack of every corner, on the parasitics extracted from the routed wires
+set report [file join $::env(REPORTS_DIR) 6_finish_corner_slack.rpt]
 set handle [open $report w]
 foreach corner $::env(CORNERS) {
   puts $handle "Corner: $corner"

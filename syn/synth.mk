@@ -36,10 +36,10 @@ synth: syn-env
 	  || { echo "synth: flow failed"; exit 1; }
 	@source $(SYN_ENV) && $(SYN_CHECK) synth
 
-# Place and route, then check the flow's routing and timing reports
+# Place, route and extract, then check the flow's routing and timing reports
 pnr: syn-env
-	@echo "pnr: $(SYN_TOP) from floorplan to route, log in $(SYN_WORK)/$(SYN_TOP)_pnr.log"
-	@set -o pipefail; $(SYN_FLOW) route 2>&1 | tee $(SYN_WORK)/$(SYN_TOP)_pnr.log \
+	@echo "pnr: $(SYN_TOP) from floorplan to the final report, log in $(SYN_WORK)/$(SYN_TOP)_pnr.log"
+	@set -o pipefail; $(SYN_FLOW) finish 2>&1 | tee $(SYN_WORK)/$(SYN_TOP)_pnr.log \
 	  | { grep --line-buffered -E "$(SYN_PROGRESS)" || true; } \
 	  || { echo "pnr: flow failed"; exit 1; }
 	@source $(SYN_ENV) && $(SYN_CHECK) route
