@@ -59,27 +59,24 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur
 
 `make gates` takes the netlist of `make synth` from the build folder. To test the netlist of another run, name it with `GATES_NETLIST=<path to 1_2_yosys.v>`. The SRAM macros are simulated with the models in `dv/gates`, and the testbench is built without its bound checkers and array probes, because they name signals that the netlist does not keep. The Verilator build of the netlist takes 14 to 18 minutes with `JOBS=2` on a loaded machine. The flow's post-synthesis report gives the worst setup and hold path over both corners and names the corner it is at, so `make synth` prints one slack per check with its corner.
 
-`make pnr` runs the flow to the routed design and then checks the flow's own files with `syn/check_reports.tcl`. The check fails when a file, a section or a figure is missing or cannot be parsed, and when a figure is out of bounds:
+`make pnr` runs the flow to its final report, which extracts the parasitics of the routed wires with OpenRCX and times the design on them, and then checks the flow's own files with `syn/check_reports.tcl`. The check fails when a file, a section or a figure is missing or cannot be parsed, and when a figure is out of bounds:
 
 | Figure | Read from | Bound |
 |---|---|---|
 | router DRC violations | the violation entries of `5_route_drc.rpt` and `detailedroute__route__drc_errors` in `5_2_route.json` | 0 in both |
 | unrouted nets | the flow's routed check in `5_2_route.log`, which stops the flow with "Design has unrouted nets" and is otherwise followed by the design area line | 0 |
-| worst setup slack, slow and fast corner | `5_global_route_corner_slack.rpt` | at least 0 ns |
-| worst hold slack, slow and fast corner | as above | at least 0 ns |
+| extraction of the routed wires | the coupling capacitance step of OpenRCX in `6_report.log`, and no fallback to global-routing estimates | present |
+| worst setup slack, slow and fast corner, on the extracted parasitics | `6_finish_corner_slack.rpt` | at least 0 ns |
+| worst hold slack, slow and fast corner, on the extracted parasitics | as above | at least 0 ns |
 | cells and area after the last timing repair | `globalroute__design__instance__count` and `globalroute__design__instance__area` in `5_1_grt.json` | reported |
+| worst setup and hold slack after global routing, worst of both corners | `globalroute__timing__setup__ws` and `globalroute__timing__hold__ws` in `5_1_grt.json` | reported |
 | antenna diodes added by the router's antenna repair | `detailedroute__antenna_diodes_count` in `5_2_route.json` | reported |
 | cell area after routing | the design area line of `5_2_route.log` | reported |
+| max-slew and max-capacitance violations of the routed design | `finish__timing__drv__max_slew` and `finish__timing__drv__max_cap` in `6_report.json` | reported |
 
-A metric that the flow writes more than once is taken from its last entry, because the router runs again after each antenna repair. A metric must be a plain number, so `nan` or `inf` fails. The flow's metrics give the worst slack over all corners only, so `syn/corner_slack.tcl` is hooked in after global routing (`POST_GLOBAL_ROUTE_TCL`) and writes the worst setup and hold slack of each corner. The worse of the two corners must agree with the flow's own `globalroute__timing__setup__ws` and `globalroute__timing__hold__ws` to within 1 ps. Note that these slacks are on global-routing parasitics, because the route step of the flow does not extract the routed wires. The flow's RC extraction runs only in its final report, which `make pnr` does not run.
+A metric that the flow writes more than once is taken from its last entry, because the router runs again after each antenna repair. A metric must be a plain number, so `nan` or `inf` fails. The flow's metrics give the worst slack over all corners only, so `syn/corner_slack.tcl` is hooked into the final report (`POST_FINAL_REPORT_TCL`) and writes the worst setup and hold slack of each corner. The worse of the two corners must agree with the flow's own `finish__timing__setup__ws` and `finish__timing__hold__ws` to within 1 ps.
 
-To run the flow on one unit, give the top and a floorplan that fits it. The store buffer was run with:
-
-```
-make pnr SYN_TOP=bb_store_buffer SYN_CORES=2 DIE_AREA="0 0 600 600" CORE_AREA="20 20 580 580"
-```
-
-A unit without macros needs no other change, because the macro placement and the SRAM power grid find no macros and do nothing. Choose a core in which the synthesized cells fill well under the placement density of 0.60. When they do not, the placer raises the density on its own (warning GPL-0302 in `3_3_place_gp.log`) and the run no longer uses the density of the block. The synthesized store buffer fills 86% of a 360 µm square core, and 35% of the 560 µm core above. Its run took 78 minutes with `SYN_CORES=2` on a loaded machine, of which global routing took 15 and detailed routing 57, most of it in pin access and in the second routing pass after the antenna repair.
+`syn/config.mk` holds a floorplan for the block and one for each unit, chosen by `SYN_TOP`, so that a unit is laid out alone with the same configuration and SDC, for example `make pnr SYN_TOP=bb_lsu`. A unit without macros needs no other change, because the macro placement and the SRAM power grid find no macros and do nothing. A unit's core is sized so that its synthesized cells fill about a third of it, well under the placement density of 0.60. When they do not, the placer raises the density on its own (warning GPL-0302 in `3_3_place_gp.log`) and the run no longer uses the density of the block. Each port of a unit gets the SDC's input and output delays, as a port of the block does.
 
 A full `.ci/run` in a fresh clone took 31 minutes of wall time and 118 CPU minutes on an 8-core machine that was also running a whole-block layout, a soak with three simulations and a gate-level build, so about an hour is expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
 
@@ -120,7 +117,6 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | the flow reports design-rule violations after the clock tree | the report after the clock tree lists 57 max-slew violations (the write-mask pins `A_BM` of the data banks, 0.80 ns against the macro's 0.60 ns), 10 max-capacitance violations and 857 max-fanout violations (clock tree leaf buffers with up to 23 sinks against a limit of 8). The flow repairs slew and capacitance again after global routing; on the earlier design that step left 5 max-slew and 2 max-capacitance violations |
 | `make synth` reports one slack per check | the flow's post-synthesis report gives the worst setup and the worst hold path over both corners and names the corner, so `make synth` cannot print a separate slack for the other corner. `make pnr` prints both corners from its hook |
 | the router's DRC count is not a sign-off check | the detailed router skips the LEF58 enclosure rules without a cut class on Cont, Via1 to Via4, TopVia1 and TopVia2 (warning DRT-0349), and `make pnr` runs no KLayout DRC against the IHP rule deck |
-| `make pnr` checks the slack of global routing | the route step of the flow times the design on global-routing parasitics and does not extract the routed wires, so the slack of the routed design is not checked |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
 | the pipeline model is small | `make model` runs it with two accesses per run and again with three, where the third access is always a load. The three-access run, with its liveness property, reaches both outcomes of the replay-queue follow rule (a load to another line goes on past a diverted op, a load to the same line follows it) and checks that the queue keeps program order on each line. Runs with a store as the third access, with more than three accesses or more than one peer store, and lines of more than one dword are not checked by `make model`, as the *Access pipeline model* (Size, What the model leaves out) describes |
