@@ -257,3 +257,31 @@ These tests check the Latency section of the *Bushbaby-L1D interface specificati
    * - ``latency_rewait_no_mshr``
      - the same load held behind an older entry that waits for a free MSHR while 8 misses wait for their Fills
      - passes. Before the same change, the hit accepted 4 cycles after the load was held for 134 to 147 cycles
+
+Register tests
+--------------
+
+These tests check the APB registers, event counters, sticky errors and power sequences of the *Bushbaby-L1D interface specification* (APB registers, Power-down and attach, Errors) from the ports. Every APB access in them must take exactly one wait state, and every STATUS value read must have exactly one of ATTACHING, ATTACHED, DETACHING and DETACHED set and BUSY set as its fields give. Counters are compared with counts taken at the core and fabric ports and with the testbench's bank-read probe. The Status column gives the result of a run of each test on the default, noamo and nofilter builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus
+     - Status
+   * - ``regs_reset_values``
+     - every register read before the home link rises, after the first reset, after a warm reset with a CTRL write held through it and after a reset while detached, and each command written while attaching
+     - passes
+   * - ``regs_access``
+     - every unmapped word offset and every unaligned offset read and written, writes to read-only registers, reads of write-only registers, CTRL under every byte-strobe pattern, ERROR and CMD writes with partial strobes and every multi-bit command, with random PPROT
+     - passes
+   * - ``regs_errors``
+     - each sticky error caused at the ports (STORE_STROBE, SNOOP_DETACHED, three kinds of DAT_UNEXPECTED, EVICT_ACK_ERROR, FILL_ERROR from a Fill, and from AtomicData on noamo), checked against every interrupt enable pattern and writes that must not clear it, kept through a flush, power-down and attach, and a stray DAT flit moved over 16 cycles across the clear of its bit
+     - passes
+   * - ``regs_counters``
+     - load misses, load hits (with four tags of one utag in two sets, so that hits are phased), stores to E and O lines and store misses, snoops that miss, hit and return data, evictions, a flush and eight held misses, each phase compared exactly, then clears by strobe and by bit, then random traffic with peers while the counters are read
+     - passes
+   * - ``regs_power_sequences``
+     - FLUSH and POWER_DOWN with traffic and snoops in flight, every command written in each phase, FLUSH twice in a row, POWER_DOWN as soon as an ATTACH completes and FLUSH after the next one, with STATUS, core ready and power-down-ready followed through every phase
+     - passes

@@ -242,6 +242,37 @@ class tb_env;
     vif.penable = 1'b0;
   endtask
 
+  // One APB4 transfer with its wait states counted, for checking the access timing
+  task apb_transfer(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, bit [2:0] prot,
+                    output bit [31:0] rdata, output bit error, output int unsigned waits);
+    @(negedge vif.clk);
+    vif.psel = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite = write;
+    vif.paddr = addr;
+    vif.pwdata = write ? wdata : '0;
+    vif.pstrb = write ? strb : 4'h0;
+    vif.pprot = prot;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    waits = 0;
+    while (!vif.pready) begin
+      waits++;
+      if (waits == 64) begin
+        tb_log::fail($sformatf("APB access to %h: PREADY low for 64 cycles", addr));
+        stop_on_hang();
+      end
+      @(negedge vif.clk);
+    end
+    rdata = vif.prdata;
+    error = vif.pslverr;
+    @(negedge vif.clk);
+    vif.psel = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b0;
+    vif.pprot = '0;
+  endtask
+
   function void stop_peers();
     for (int agent = 1; agent < AGENTS; agent++) peers[agent].enabled = 1'b0;
   endfunction

@@ -135,6 +135,11 @@ package bb_l1d_tb_tests_pkg;
         "latency_no_wait": latency_no_wait();
         "latency_rewait_evict": latency_rewait_evict();
         "latency_rewait_no_mshr": latency_rewait_no_mshr();
+        "regs_reset_values": regs_reset_values();
+        "regs_access": regs_access();
+        "regs_errors": regs_errors();
+        "regs_counters": regs_counters();
+        "regs_power_sequences": regs_power_sequences();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1603,5 +1608,6 @@ package bb_l1d_tb_tests_pkg;
     `include "bb_l1d_tb_review4.svh"
     `include "bb_l1d_tb_races.svh"
     `include "bb_l1d_tb_latency.svh"
+    `include "bb_l1d_tb_regs.svh"
   endclass
 endpackage
