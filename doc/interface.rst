@@ -329,7 +329,7 @@ Registers
 Power-down and attach
 ---------------------
 
-After reset the block is DETACHED and the core port is closed. Once both link-up levels are high it sends Attach and opens the port when AttachAck arrives.
+After reset the block is not attached, the core port is closed and STATUS reads ATTACHING. Once both link-up levels are high it sends Attach and opens the port when AttachAck arrives.
 
 A FLUSH command closes the core port and waits until every buffered store, every replay and every miss of the core is done. It then walks the 128 sets and evicts every valid line through the victim buffer (WriteBackDirty for M and O, EvictClean for E and S). Snoops are answered throughout. Once the last eviction is acknowledged, the port opens again and the block stays ATTACHED with every line invalid.
 
@@ -357,7 +357,7 @@ APB access to an unmapped address or an illegal command         PSLVERR
 Reset
 -----
 
-The reset is asserted asynchronously and released on the clock through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop. Every line becomes I, the MSHRs, victim buffer and store buffer are emptied, every credit counter is zero and the block is DETACHED. RAM contents are kept and ignored. No port accepts a transfer while the logic behind it is in reset: ready, credit returns and every valid output are low.
+The reset is asserted asynchronously and released on the clock through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop. Every line becomes I, the MSHRs, victim buffer and store buffer are emptied, every credit counter is zero and the block is not attached (STATUS reads ATTACHING). RAM contents are kept and ignored. No port accepts a transfer while the logic behind it is in reset: ready, credit returns and every valid output are low.
 
 The block has one clock domain, so a reset of the block alone resets all of it. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives.
 

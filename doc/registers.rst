@@ -29,8 +29,9 @@ Offset  Name         Access  Purpose
 Normal operation
 ----------------
 
-After reset the block is detached and the core port is closed. As soon as the link to the home is up,
-the block sends Attach on its own, and STATUS.ATTACHING is set until the AttachAck arrives. The block
+After reset the block is not attached, the core port is closed and STATUS reads ATTACHING and BUSY.
+As soon as the link to the home is up, the block sends Attach on its own, and ATTACHING stays set
+until the AttachAck arrives. The block
 is then ATTACHED and the core port opens. You do not need to write any register for this.
 
 To write back every dirty line and empty the cache while the block stays attached, write FLUSH to CMD.
@@ -105,7 +106,8 @@ BUSY       5      RO      1      ATTACHING, FLUSHING or DETACHING is set
 CMD
 ~~~
 
-Offset 0x00C. The bits are write-only and read as zero.
+Offset 0x00C. The bits are write-only and read as zero. A write with no command bit set has no
+effect.
 
 ==========  =====  ======  =====  ==========================================
 Field       Bits   Access  Reset  Description
@@ -153,10 +155,10 @@ Counter n is at offset 0x100 + 4n. Each is 32 bits wide, read-only, reset to 0 a
 =====  ======  ===================  =============================================================
 Index  Offset  Name                 Counts
 =====  ======  ===================  =============================================================
-0      0x100   LOAD                 Loads
-1      0x104   STORE                Stores
+0      0x100   LOAD                 Loads accepted from the core, without LR and AMOs
+1      0x104   STORE                Stores accepted from the core, without SC and AMOs
 2      0x108   LOAD_HIT             Load hits
-3      0x10C   MISS                 Misses
+3      0x10C   MISS                 Accesses that take an MSHR, an Upgrade of an S or O line included
 4      0x110   PHASED_LOAD          Loads that read the data bank after the tag compare
 5      0x114   LOAD_BANK_READ       Data-bank read enables caused by loads
 6      0x118   SNOOP                Snoops received
@@ -167,3 +169,6 @@ Index  Offset  Name                 Counts
 11     0x12C   FILL_FLIT            Fill data flits received
 12     0x130   MSHR_FULL            Cycles with every MSHR busy
 =====  ======  ===================  =============================================================
+
+A load or store that merges into a busy MSHR is not counted in MISS, and neither is the Upgrade that
+an MSHR sends after a Shared fill with merged stores.
