@@ -85,7 +85,7 @@ model:
 	rumur dv/model/bb_l1d_pipeline.m --threads 4 --deadlock-detection off \
 	  --output $(BUILD)/model/pipeline.c
 	cc -O2 -mcx16 -o $(BUILD)/model/pipeline $(BUILD)/model/pipeline.c -lpthread
-	time $(BUILD)/model/pipeline
+	ulimit -t 600 && time $(BUILD)/model/pipeline
 	@echo "model: pipeline model, three accesses with the last one a load"
 	sed -e 's/^  CORE_OPS: 2;$$/  CORE_OPS: 3;/' -e 's/^  LAST_LOADS: 0;$$/  LAST_LOADS: 1;/' \
 	  dv/model/bb_l1d_pipeline.m > $(BUILD)/model/pipeline3.m
@@ -94,7 +94,18 @@ model:
 	rumur $(BUILD)/model/pipeline3.m --threads 2 --deadlock-detection off \
 	  --output $(BUILD)/model/pipeline3.c
 	cc -O2 -mcx16 -o $(BUILD)/model/pipeline3 $(BUILD)/model/pipeline3.c -lpthread
-	time $(BUILD)/model/pipeline3
+	ulimit -t 600 && time $(BUILD)/model/pipeline3
+	@echo "model: pipeline model, three accesses with the last one a store, no peer store"
+	sed -e 's/^  CORE_OPS: 2;$$/  CORE_OPS: 3;/' -e 's/^  LAST_STORES: 0;$$/  LAST_STORES: 1;/' \
+	  -e 's/^  PEER_STORES: 1;$$/  PEER_STORES: 0;/' \
+	  dv/model/bb_l1d_pipeline.m > $(BUILD)/model/pipeline3s.m
+	grep -q '^  CORE_OPS: 3;$$' $(BUILD)/model/pipeline3s.m
+	grep -q '^  LAST_STORES: 1;$$' $(BUILD)/model/pipeline3s.m
+	grep -q '^  PEER_STORES: 0;$$' $(BUILD)/model/pipeline3s.m
+	rumur $(BUILD)/model/pipeline3s.m --threads 2 --deadlock-detection off \
+	  --output $(BUILD)/model/pipeline3s.c
+	cc -O2 -mcx16 -o $(BUILD)/model/pipeline3s $(BUILD)/model/pipeline3s.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model/pipeline3s
 
 # Protocol model at three addresses, which shows deadlocks across the victim buffer (about
 # eleven minutes on 8 cores, so it is kept out of make model)

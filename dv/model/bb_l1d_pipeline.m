@@ -11,8 +11,9 @@ const
   -- Two entries, because one-beat installs from two MSHRs never fill more
   INSTALL_SLOTS: 2;
   CORE_OPS: 2;
-  -- Accesses at the end of a run that can only be loads
+  -- Accesses at the end of a run that can only be loads, or only stores of a whole dword
   LAST_LOADS: 0;
+  LAST_STORES: 0;
   PEER_STORES: 1;
 
 type
@@ -48,7 +49,7 @@ type
   Directory: enum {DirNone, DirShared, DirOwner};
 
   -- expect is the ghost value a load must return, order its place in program order while it
-  -- is in S1 or the replay queue
+  -- is in S1 or the replay queue, held set on a core load that followed a replay-queue op
   Access: record
     kind: Kind;
     address: Address;
@@ -56,6 +57,7 @@ type
     full: boolean;
     expect: Value;
     order: Order;
+    held: boolean;
   end;
 
   PipeOp: record
@@ -470,6 +472,16 @@ begin
   assert value = access.expect "load returned a value other than the youngest older store or the coherent value";
 end;
 
+-- A load answered out of the replay queue is at least two cycles past its latency. That is
+-- allowed after its own wait or behind a core access accepted in the cycle before it, never
+-- behind a replay-queue op.
+procedure CheckLatency(access: Access);
+begin
+  if !isundefined(access.held) then
+    assert !access.held "load that hits is answered past its latency behind a replay-queue op";
+  end;
+end;
+
 -- Perform a store in the array, the write register or the install write
 procedure PerformStore(access: Access);
 var a: Address;
@@ -576,6 +588,7 @@ var
   matches: 0..WAY_COUNT;
   follow: boolean;
   readyNext: boolean;
+  readyOpen: boolean;
   rqEmptyNext: boolean;
   count: 0..RQ_COUNT+2;
   queue: array[0..RQ_COUNT+2] of Access;
@@ -931,6 +944,7 @@ begin
           rsp1 := !s1.phased;
           next2.respond := s1.phased;
           CheckLoad(s1.access, sbData);
+          CheckLatency(s1.access);
         elsif MshrHit(a) & !(isReplay & MshrFor(a) = s1.mshr) then
           mergeId := MshrFor(a);
           merge := isCore & mshr[mergeId].open & mshr[mergeId].count < SLOT_COUNT;
@@ -954,6 +968,7 @@ begin
             end;
           end;
           CheckLoad(s1.access, value);
+          CheckLatency(s1.access);
         elsif isCore & !VictimHit(a) & victimOk & MshrFree() then
           alloc := true;
           allocKind := ReadShared;
@@ -1440,6 +1455,7 @@ begin
     m := mergeId;
     mshr[m].slot[mshr[m].count].access := s1.access;
     undefine mshr[m].slot[mshr[m].count].access.order;
+    undefine mshr[m].slot[mshr[m].count].access.held;
     if s1.access.kind = Store then
       mshr[m].slot[mshr[m].count].status := SlotPending;
       mshr[m].storeCovered := true;
@@ -1474,6 +1490,7 @@ begin
     mshr[fresh].count := 1;
     mshr[fresh].slot[0].access := s1.access;
     undefine mshr[fresh].slot[0].access.order;
+    undefine mshr[fresh].slot[0].access.held;
     mshr[fresh].opWait := false;
     if s1.access.kind = Load then
       mshr[fresh].slot[0].status := SlotWait;
@@ -1497,6 +1514,9 @@ begin
   end;
   if follow then
     queue[count] := s0.access;
+    if s0.source = SrcCore & s0.access.kind = Load & s1.source = SrcReplay then
+      queue[count].held := true;
+    end;
     count := count + 1;
   end;
   for i: RqIndex do
@@ -1609,9 +1629,13 @@ begin
 
   -- Core ready, never from this cycle's request, and closed in the cycle after a replay-queue
   -- op leaves S0
-  readyNext := rqEmptyNext & !rqGrant & snpPhase != SnpOp & !soon & !(opValid & !mshrGrant) & !sbFull
+  readyOpen := rqEmptyNext & snpPhase != SnpOp & !soon & !(opValid & !mshrGrant) & !sbFull
                & !(s0.valid & s0.phased) & !s1Snoop & !burstBusy;
+  readyNext := readyOpen & !rqGrant;
   ready := readyNext;
+
+  -- Cover the closed port with an access left, which two accesses never reach
+  cover CORE_OPS < 3 | (rqGrant & readyOpen & budget > 0) "port closed after a replay-queue op with an access left";
 
   -- Advance the stages
   if s1.valid then
@@ -1639,7 +1663,7 @@ end;
 
 ruleset a: Address do
   rule "cycle, load"
-    ready & budget > 0
+    ready & budget > LAST_STORES
   ==>
   var request: Access;
   begin
@@ -1652,7 +1676,7 @@ end;
 
 ruleset a: Address; value: Value; full: boolean do
   rule "cycle, store"
-    ready & budget > LAST_LOADS
+    ready & budget > LAST_LOADS & (full | budget > LAST_STORES)
   ==>
   var request: Access;
   begin

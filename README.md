@@ -99,7 +99,8 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | line and branch coverage of `rtl/` | 90% each | 99.8%, 99.1% | `make coverage` |
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
 | pipeline model, two accesses per run | no error | no error, 275,550 states | `make model` |
-| pipeline model, three accesses per run, the third a load, with covers of both outcomes of the replay-queue follow rule | no error, every cover hit | no error, every cover hit, 2,503,418 states | `make model` |
+| pipeline model, three accesses per run, the third a load, with covers of both outcomes of the replay-queue follow rule and of a replay-queue op leaving S0 while the core has an access left | no error, every cover hit | no error, every cover hit, 2,503,418 states | `make model` |
+| pipeline model, three accesses per run, the third a store of a whole dword, no peer store | no error, every cover hit | no error, every cover hit, 2,469,430 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on an earlier design, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
 | cells and area after synthesis, macros included | reported | 167,110 cells, 3.70 mm² (91,697 of them are buffers, which global placement removes) | `make synth` (the synthesis step of `make pnr`) |
@@ -123,7 +124,7 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | `make pnr` checks the slack of global routing | the route step of the flow times the design on global-routing parasitics and does not extract the routed wires, so the slack of the routed design is not checked |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
-| the pipeline model is small | `make model` runs it with two accesses per run and again with three, where the third access is always a load. The three-access run, with its liveness property, reaches both outcomes of the replay-queue follow rule (a load to another line goes on past a diverted op, a load to the same line follows it) and checks that the queue keeps program order on each line. Runs with a store as the third access, with more than three accesses or more than one peer store, and lines of more than one dword are not checked by `make model`, as the *Access pipeline model* (Size, What the model leaves out) describes |
+| the pipeline model is small | `make model` runs it with two accesses per run and twice with three, where the third access is a load in one run and a store of a whole dword in the other, which has no peer store. The three-access runs, with their liveness property, reach both outcomes of the replay-queue follow rule and check that the queue keeps program order on each line. Both also reach a replay-queue op leaving S0 while the core has an access left to send. The load run checks that no load that hits is then held behind that op, and it fails without the core ready rule for that cycle. In the store run the access left is a store, which has no latency, so no check of that run depends on the rule. A partial store as the third access, a peer store in a run whose third access is a store, more than three accesses, more than one peer store and lines of more than one dword are not checked by `make model`, as the *Access pipeline model* (Size, What the model leaves out) describes |
 | the formal proofs have wall-clock limits | on a heavily loaded machine the victim buffer and MSHR file proofs can reach their 300 s limits, and a limit that is reached fails `make formal` |
 | one mutant is waived | m027 in `dv/mutants/mutants.tsv`, with its reason |
 | open store-drain slots are often lost | a store drain that bids for a slot left by the core is cancelled when the core sends a request in that slot after all, and the store buffer offers the entry again two cycles later. No target depends on it |
