@@ -27,6 +27,7 @@ class core_access;
   int              max_latency;
   core_access      behind;
   bit              ready_after;
+  bit              may_wait;
   string           label;
 
   function new(core_op_e op = OP_LOAD, paddr_t addr = '0, strb_t strb = 8'hFF, data_t data = '0);
@@ -65,6 +66,7 @@ class core_model;
   longint              next_seq;
   core_access          last_accepted;
   bit [63:0]           last_load_data;
+  bit                  stored_dwords[bit [36:0]];
 
   // Random stream
   int unsigned         stream_remaining;
@@ -104,6 +106,7 @@ class core_model;
     outstanding_count = 0;
     inflight.delete();
     stream_remaining = 0;
+    stored_dwords.delete();
   endfunction
 
   function void step(longint unsigned now);
@@ -208,6 +211,8 @@ class core_model;
     tb_log::progress();
     tb_log::trace($sformatf("  in  %0d CORE %s", now, access.describe()));
     if (access.op == OP_STORE) begin
+      access.may_wait = stored_dwords.exists(access.addr[39:3]) || stored_dwords.size() >= 8;
+      stored_dwords[access.addr[39:3]] = 1'b1;
       access.done = 1'b1;
       if (coherence.is_shadow(access.addr) && access.strb != 0)
         coherence.shadow_issued(access.addr, access.data, access.strb);
@@ -245,21 +250,29 @@ class core_model;
                     "%s answered after %0d cycles, limit %0d", access.describe(),
                     now - access.accept_cycle, access.max_latency));
     access.behind = null;
+
+    // Forget the stores that have drained
+    if (access.op != OP_LOAD && !rsp.err) stored_dwords.delete();
   endfunction
 
-  // Exempt a hit from its latency limit only when it was accepted in the cycle after a load or
-  // store to its line that had to wait (interface specification, Latency). The wait is not seen
-  // at the ports, so it is inferred from two things it always causes. The waiting access moves
-  // into the replay queue, which keeps ready low in the cycle after the hit was accepted, and a
-  // waiting load answers after more than 3 cycles and ahead of the hit behind it. Ready can be
-  // low for other reasons as well, so a hit behind a store that did not wait can still be exempt.
+  // Exempt a hit from its latency limit only behind a load or store of its line, accepted in the
+  // cycle before it, that can have waited (Bushbaby-L1D interface specification, Latency). A
+  // waiting access enters the replay queue, which keeps ready low in the cycle after the hit, so
+  // ready must have been low then. A waiting load answers ahead of the hit and after more than
+  // 3 cycles.
+  //
+  // A store waits while the entry of its dword drains or while the 8 entries are taken, and
+  // neither is seen at the ports. The store is therefore taken to have waited when an older
+  // store to its dword, or older stores to 8 other dwords, can still be buffered. Every store
+  // counts as buffered until a FENCE, LR, SC or AMO answers without an error, because each of
+  // them is performed with the store buffer empty and the port stays closed until its answer.
   function bit waited_behind(core_access access, longint unsigned now);
     core_access older;
     older = access.behind;
     if (older == null || older.addr[39:6] != access.addr[39:6]) return 1'b0;
     if (older.op != OP_LOAD && older.op != OP_STORE) return 1'b0;
     if (access.ready_after) return 1'b0;
-    if (older.op == OP_STORE) return 1'b1;
+    if (older.op == OP_STORE) return older.may_wait;
     return older.done && older.rsp_cycle < now && older.rsp_cycle - older.accept_cycle > 3;
   endfunction
 
