@@ -447,3 +447,210 @@
       tb_log::info($sformatf("round %0d: %s answered after %0d cycles, %0d hits on its line accepted before that",
                    index, waiting.describe(), latency_of(waiting), accepted_during));
     endtask
+
+    // Hits behind a store that does not wait
+
+    int unsigned store_hits_behind;
+    int unsigned store_hits_landed;
+
+    // Start from an empty store buffer, so that the next store has no older entry
+    task drain_stores();
+      core_access barrier;
+      barrier = atomic(OP_FENCE, '0, 8'hFF, '0, AMO_SWAP, "fence");
+      wait_done(barrier);
+      env.wait_quiet();
+    endtask
+
+    // Queue a store and a hit on another dword of its line, back to back
+    function void push_store_and_hit(line_addr_t line, int unsigned index, output core_access first,
+                                     output core_access hit);
+      first = store(addr_at(line, index % 4), 8'hFF, "store");
+      hit = bounded_hit(addr_at(line, 4 + index % 4), "hit behind the store");
+    endfunction
+
+    // Count the hits accepted right behind the store, and those with ready low after them
+    function void count_store_round(core_access first, core_access hit, int unsigned index);
+      tb_log::check(first.accepted && hit.done, $sformatf("round %0d: the store or the hit did not complete", index));
+      if (!accepted_behind(first, hit)) return;
+      store_hits_behind++;
+      if (!hit.ready_after) store_hits_landed++;
+      check_value(hit, newest_dword(hit.addr[39:6], hit.addr[5:3]), first, index);
+    endfunction
+
+    // Require a hit behind a store that cannot have waited, with ready low after it
+    function void report_store_rounds(string cause, int unsigned rounds);
+      tb_log::info($sformatf("%s: hit accepted right behind the store in %0d of %0d rounds, with ready low after it in %0d",
+                   cause, store_hits_behind, rounds, store_hits_landed));
+      tb_log::check(store_hits_landed != 0, $sformatf(
+                    "%s: no hit was accepted right behind the store with ready low after it", cause));
+    endfunction
+
+    function void check_store_no_wait(core_access first, int unsigned index);
+      tb_log::check(!first.accepted || !first.may_wait, $sformatf(
+                    "round %0d: %s can have waited, so the hit behind it is exempt", index, first.describe()));
+    endfunction
+
+    // latency_store_phased: the hit behind the store reads its bank after the tag compare
+    //
+    // Two lines of a set have tags that fold to the same utag, so a load of either matches two
+    // ways and is read phased, which lowers ready in the cycle after it. The PHASED_LOAD counter
+    // must count every such hit.
+    task latency_store_phased();
+      line_addr_t  lines[4];
+      bit [31:0]   counts_before[13];
+      bit [31:0]   counts_after[13];
+      int unsigned rounds;
+      bring_up();
+
+      // Load two lines of each set with the same utag
+      foreach (lines[i]) begin
+        lines[i] = line_at(27'h29000 + 27'(i * 2), 110 + i);
+        void'(load(addr_at(lines[i], 0), 8'hFF, "warm"));
+        void'(load(addr_at(line_at(27'h29000 + 27'(i * 2) ^ 27'h21, 110 + i), 0), 8'hFF, "warm twin"));
+      end
+      env.wait_quiet();
+
+      // Send the store and the phased hit
+      store_hits_behind = 0;
+      store_hits_landed = 0;
+      read_counters(counts_before);
+      rounds = 16;
+      for (int index = 0; index < rounds; index++) begin
+        core_access first;
+        core_access hit;
+        drain_stores();
+        push_store_and_hit(lines[index % 4], index, first, hit);
+        env.wait_quiet();
+        check_store_no_wait(first, index);
+        count_store_round(first, hit, index);
+      end
+      read_counters(counts_after);
+      tb_log::info($sformatf("PHASED_LOAD counted %0d loads over %0d rounds",
+                   counts_after[COUNT_PHASED_LOAD] - counts_before[COUNT_PHASED_LOAD], rounds));
+      tb_log::check(counts_after[COUNT_PHASED_LOAD] - counts_before[COUNT_PHASED_LOAD] >= store_hits_landed,
+                    "fewer phased loads counted than hits with ready low after them");
+      report_store_rounds("phased hit", rounds);
+      env.final_readback();
+    endtask
+
+    // latency_store_fill: the Fill of a load miss on another line arrives around the pair
+    //
+    // The pair is moved a cycle at a time against the Fill, so that the install of the line or
+    // the answer of the miss lowers ready in the cycle after the hit in some rounds.
+    task latency_store_fill();
+      int unsigned rounds;
+      bring_up();
+      latency_warm();
+      store_hits_behind = 0;
+      store_hits_landed = 0;
+      rounds = 0;
+      for (int offset = 20; offset < 100; offset++) begin
+        core_access miss;
+        core_access first;
+        core_access hit;
+        drain_stores();
+        miss = load(addr_at(line_at(27'h29100 + 27'(rounds), (rounds * 5 + 9) % 100), 2), 8'hFF,
+                    "miss on another line");
+        wait_accepted(miss);
+        env.wait_cycles(offset);
+        push_store_and_hit(latency_hits[rounds % 8], rounds, first, hit);
+        env.wait_quiet();
+        check_store_no_wait(first, rounds);
+        count_store_round(first, hit, rounds);
+        rounds++;
+      end
+      report_store_rounds("Fill of another line", rounds);
+      env.final_readback();
+    endtask
+
+    // latency_store_snoop: a peer's ReadShared snoops a line that the cache holds right behind
+    // the pair
+    //
+    // The snooped line is in E in even rounds and in M in odd rounds, where the snoop reads the
+    // line out in a burst. The peer's request is moved a cycle at a time behind the pair.
+    task latency_store_snoop();
+      int unsigned rounds;
+      bring_up();
+      latency_warm();
+      store_hits_behind = 0;
+      store_hits_landed = 0;
+      rounds = 0;
+      for (int lead = 0; lead < 6; lead++) begin
+        for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+          line_addr_t snooped;
+          core_access first;
+          core_access hit;
+
+          // Take the snooped line in E or M
+          snooped = line_at(27'h29200 + 27'(rounds), (rounds * 3 + 11) % 100);
+          if (rounds % 2 == 0) void'(load(addr_at(snooped, 0), 8'hFF, "take in E"));
+          else void'(store(addr_at(snooped, 0), 8'hFF, "take in M"));
+          env.wait_quiet();
+          drain_stores();
+
+          // Send the pair and let a peer read the line behind it
+          push_store_and_hit(latency_hits[rounds % 8], rounds, first, hit);
+          env.wait_cycles(lead);
+          env.peers[1].request(snooped, REQ_READ_SHARED, 1'b0, env.now);
+          env.wait_quiet();
+          check_store_no_wait(first, rounds);
+          count_store_round(first, hit, rounds);
+          rounds++;
+        end
+      end
+      report_store_rounds("snoop of a held line", rounds);
+      env.final_readback();
+    endtask
+
+    // latency_store_full_buffer: the store takes the last free entry of the store buffer, or
+    // finds all 8 taken
+    //
+    // Stores to other lines are sent back to back ahead of the pair, so that no entry drains in a
+    // slot left by the core, and their number is moved from 3 to 10. A store behind 8 or more of
+    // them can wait for a free entry and keeps the hit behind it exempt. The test requires a hit
+    // right behind a store into the last free entry and one right behind a store that found the
+    // entries taken.
+    task latency_store_full_buffer();
+      int unsigned rounds;
+      int unsigned last_entry;
+      int unsigned entries_taken;
+      int unsigned late_taken;
+      bring_up();
+      latency_warm();
+      store_hits_behind = 0;
+      store_hits_landed = 0;
+      rounds = 0;
+      last_entry = 0;
+      entries_taken = 0;
+      late_taken = 0;
+      for (int count = 3; count <= 10; count++) begin
+        for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+          line_addr_t line;
+          core_access first;
+          core_access hit;
+          drain_stores();
+          line = latency_hits[rounds % 8];
+          for (int i = 0; i < count; i++)
+            void'(store(addr_at(latency_hits[(rounds + 1 + i / 8) % 8], i % 8), 8'hFF, "filling store"));
+          push_store_and_hit(line, rounds, first, hit);
+          env.wait_quiet();
+          count_store_round(first, hit, rounds);
+          tb_log::check(first.may_wait == (count >= 8), $sformatf(
+                        "round %0d: store behind %0d others taken as %s", rounds, count,
+                        either(first.may_wait, "possibly waiting", "not waiting")));
+          if (accepted_behind(first, hit)) begin
+            if (count == 7) last_entry++;
+            if (count >= 8) entries_taken++;
+            if (count >= 8 && latency_of(hit) > 3) late_taken++;
+          end
+          rounds++;
+        end
+      end
+      tb_log::info($sformatf("full store buffer: hit accepted right behind the store in %0d of %0d rounds, with ready low after it in %0d",
+                   store_hits_behind, rounds, store_hits_landed));
+      tb_log::info($sformatf("hit right behind a store into the last free entry in %0d rounds, behind a store that found the entries taken in %0d, later than 3 cycles in %0d",
+                   last_entry, entries_taken, late_taken));
+      tb_log::check(last_entry != 0, "no hit was accepted right behind a store into the last free entry");
+      tb_log::check(entries_taken != 0, "no hit was accepted right behind a store that found the entries taken");
+      env.final_readback();
+    endtask

@@ -135,6 +135,10 @@ package bb_l1d_tb_tests_pkg;
         "latency_no_wait": latency_no_wait();
         "latency_rewait_evict": latency_rewait_evict();
         "latency_rewait_no_mshr": latency_rewait_no_mshr();
+        "latency_store_phased": latency_store_phased();
+        "latency_store_fill": latency_store_fill();
+        "latency_store_snoop": latency_store_snoop();
+        "latency_store_full_buffer": latency_store_full_buffer();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
