@@ -230,7 +230,7 @@ A fourth review covered the follow rule of the replay queue, under which a core 
 Latency tests
 -------------
 
-These tests check the Latency section of the *Bushbaby-L1D interface specification* behind accesses that wait. Every hit in them carries the limit of 3 cycles. The core model of the testbench exempts a hit only when it was accepted in the cycle after a load or store to its line, ready was low in the next cycle, and, for a load, the older load answered first and after more than 3 cycles. Younger stores to the dwords of both loads check that neither load sees them. The tests run on the default and nofilter builds, and the Status column gives the result of a run of each test on both builds, not of a whole ``make test``.
+These tests check the Latency section of the *Bushbaby-L1D interface specification* behind accesses that wait. Every hit in them carries the limit of 3 cycles. The core model of the testbench exempts a hit only when it was accepted in the cycle after a load or store to its line and ready was low in the next cycle. Behind a load, that load must have answered first and after more than 3 cycles. Behind a store, an older store to the same dword, or older stores to 8 other dwords, must have been accepted since the last FENCE, LR, SC or AMO answered, so that the store can have waited for the drain of its entry or for a free entry. Younger stores to the dwords of both loads check that neither load sees them. The tests run on the default and nofilter builds, and the Status column gives the result of a run of each test on both builds, not of a whole ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -257,3 +257,15 @@ These tests check the Latency section of the *Bushbaby-L1D interface specificati
    * - ``latency_rewait_no_mshr``
      - the same load held behind an older entry that waits for a free MSHR while 8 misses wait for their Fills
      - passes. Before the same change, the hit accepted 4 cycles after the load was held for 134 to 147 cycles
+   * - ``latency_store_phased``
+     - a store to a dword without an entry, followed in the next cycle by a hit on its line that is read phased, because two lines of its set fold to the same utag, so that ready is low after the hit in every round
+     - passes
+   * - ``latency_store_fill``
+     - the same store and hit, moved a cycle at a time over 80 offsets against the Fill of a load miss on another line, which lowers ready after the hit at one offset
+     - passes
+   * - ``latency_store_snoop``
+     - the same store and hit, with a peer's ReadShared of a line that the cache holds in E or M sent 0 to 5 cycles behind them, where the snoop lowers ready after the hit at an offset of 1
+     - passes
+   * - ``latency_store_full_buffer``
+     - 3 to 10 stores to other lines sent back to back ahead of the same store and hit, so that the store takes the last free entry or finds all 8 taken
+     - passes. Ready stayed high after every hit behind a store that took a free entry. A store that found all 8 entries taken waited, and the hit behind it was answered after 5 cycles (exempt)

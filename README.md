@@ -125,6 +125,7 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | the MSHR file proof is bounded | `make formal` proves the MSHR file properties to a depth of 24 cycles only, because PDR did not converge within five minutes |
 | the pipeline model is small | `make model` runs it with two accesses per run and again with three, where the third access is always a load. The three-access run, with its liveness property, reaches both outcomes of the replay-queue follow rule (a load to another line goes on past a diverted op, a load to the same line follows it) and checks that the queue keeps program order on each line. Runs with a store as the third access, with more than three accesses or more than one peer store, and lines of more than one dword are not checked by `make model`, as the *Access pipeline model* (Size, What the model leaves out) describes |
 | the formal proofs have wall-clock limits | on a heavily loaded machine the victim buffer and MSHR file proofs can reach their 300 s limits, and a limit that is reached fails `make formal` |
+| the latency check of the testbench cannot see every wait | the core model of the testbench holds every load that hits to 3 cycles, unless it was accepted in the cycle after a load or store to its line and ready was low in the cycle after it. Behind a load, that load must also have answered first and after more than 3 cycles. Behind a store, an older store to the same dword, or older stores to 8 other dwords, must have been accepted since the last FENCE, LR, SC or AMO answered, because only then can the store wait for the drain of its entry or for a free entry. Neither wait is seen at the ports, so a hit behind such a store stays exempt even when the store did not wait. In the same way, a load that missed without waiting cannot be told from a load that waited, because both answer late and first |
 | one mutant is waived | m027 in `dv/mutants/mutants.tsv`, with its reason |
 | open store-drain slots are often lost | a store drain that bids for a slot left by the core is cancelled when the core sends a request in that slot after all, and the store buffer offers the entry again two cycles later. No target depends on it |
 | the clock-gate race is not reproduced | a difference in port traffic between gated and ungated clocks was once seen and could not be reproduced. `make test` now compares the cycle-stamped port traffic of a random mix, a flush, a power-down and wake and a reset in mid-traffic with the gates as designed, with the override set, and with a pass-through gate, and the three match |
