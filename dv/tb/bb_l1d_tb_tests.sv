@@ -140,6 +140,10 @@ package bb_l1d_tb_tests_pkg;
         "regs_errors": regs_errors();
         "regs_counters": regs_counters();
         "regs_power_sequences": regs_power_sequences();
+        "latency_store_phased": latency_store_phased();
+        "latency_store_fill": latency_store_fill();
+        "latency_store_snoop": latency_store_snoop();
+        "latency_store_full_buffer": latency_store_full_buffer();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
