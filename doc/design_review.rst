@@ -257,3 +257,40 @@ These tests check the Latency section of the *Bushbaby-L1D interface specificati
    * - ``latency_rewait_no_mshr``
      - the same load held behind an older entry that waits for a free MSHR while 8 misses wait for their Fills
      - passes. Before the same change, the hit accepted 4 cycles after the load was held for 134 to 147 cycles
+
+Release stress tests
+--------------------
+
+These directed-random tests drive the concurrent activities of the block together, in the combinations that the tests above reach only one at a time. Each is checked by the reference model, the channel and pipeline checkers and the watchdog, and each ends with a read-back of every written dword. The home holds back the credits of one channel at a time with the testbench knobs ``hold_req_credits``, ``hold_srsp_credits`` and ``hold_ack_credits``. The Status column gives the result of seeds 1 to 20 of each test on the default, noamo and nofilter builds, not of a whole ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Stimulus
+     - Status
+   * - ``release_flush_storm``
+     - FLUSH or POWER_DOWN written after 30 to 150 cycles of held REQ credits, so that misses wait and the victim buffer is full, with peers asking for the lines and a snoop of every eviction. The core is paused or keeps issuing, the credits come back up to 300 cycles after the command, and the memory image is compared after each paused walk
+     - passes
+   * - ``release_snoop_lifecycle``
+     - peers on three crowded sets, with the home snooping the cache on every request for a shared line as an inexact directory would, grants delayed by up to 200 cycles, and load misses with merged stores under Shared and exclusive fills, so that snoops find lines waiting in an MSHR, being installed, being upgraded and waiting in the victim buffer
+     - passes
+   * - ``release_atomic_evict``
+     - AMOs, LR/SC pairs, loads and stores on two sets of eight lines each, two of them atomic, with peers and held REQ credits, so that the atomics meet evictions and snoops of their own lines
+     - passes
+   * - ``release_starve_req``
+     - REQ credits held for 300 to 1,500 cycles at a time, with 9 to 12 credits, while the core issues 2,000 accesses and peers snoop
+     - passes
+   * - ``release_starve_srsp``
+     - the same with SRSP credits held
+     - fails on every seed of every build (``known``). A snoop that waits for SRSP credits is answered after its line has been evicted. On the default and noamo builds it answers with the data of the line that took its way and invalidates or downgrades that line, so a dirty line is lost. On the nofilter build it answers InvalidData long after the EvictAck of its line
+   * - ``release_starve_ack``
+     - the same with ACK credits held, with 1 or 2 ACK credits
+     - fails on 18, 17 and 20 of the 20 seeds of the default, noamo and nofilter builds (``known``). An MSHR ID is sent again while two Fills on it wait for their ACKs, above the two open grants per ID that the *Bushbaby-L1D interface specification* allows (Fabric port, ACK)
+   * - ``release_mshr_fence``
+     - 8 misses with 4 merged loads and stores each, 10 more stores to their lines, a FENCE, 8 more accesses and a second FENCE, with some lines held by peers first and snooped while the misses wait. Each FENCE must answer after every older access, and a peer's read after the last one must see every store
+     - passes
+   * - ``release_dirty_conflicts``
+     - 4 to 8 back-to-back misses into a set of 4 dirty lines, some of them left in O by a peer's read, with peers asking for those lines 0 to 60 cycles later and REQ credits held in some rounds
+     - passes

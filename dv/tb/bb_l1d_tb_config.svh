@@ -28,6 +28,8 @@ class tb_config;
   int unsigned dat_idle_percent = 0;
   int unsigned snp_idle_percent = 0;
   bit          hold_req_credits = 1'b0;
+  bit          hold_srsp_credits = 1'b0;
+  bit          hold_ack_credits = 1'b0;
 
   // Home answers
   bit          grant_exclusive = 1'b1;

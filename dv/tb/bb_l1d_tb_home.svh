@@ -895,8 +895,8 @@ class home_node;
     bit urgent;
     vif.home_link_up = link_up;
     vif.req_credit = req_return.pulse(now, cfg.hold_req_credits);
-    vif.srsp_credit = srsp_return.pulse(now, 1'b0);
-    vif.ack_credit = ack_return.pulse(now, 1'b0);
+    vif.srsp_credit = srsp_return.pulse(now, cfg.hold_srsp_credits);
+    vif.ack_credit = ack_return.pulse(now, cfg.hold_ack_credits);
 
     // Send one snoop
     vif.snp_valid = 1'b0;

@@ -135,6 +135,14 @@ package bb_l1d_tb_tests_pkg;
         "latency_no_wait": latency_no_wait();
         "latency_rewait_evict": latency_rewait_evict();
         "latency_rewait_no_mshr": latency_rewait_no_mshr();
+        "release_flush_storm": release_flush_storm();
+        "release_snoop_lifecycle": release_snoop_lifecycle();
+        "release_atomic_evict": release_atomic_evict();
+        "release_starve_req": release_credit_starve(0);
+        "release_starve_srsp": release_credit_starve(1);
+        "release_starve_ack": release_credit_starve(2);
+        "release_mshr_fence": release_mshr_fence();
+        "release_dirty_conflicts": release_dirty_conflicts();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1603,5 +1611,6 @@ package bb_l1d_tb_tests_pkg;
     `include "bb_l1d_tb_review4.svh"
     `include "bb_l1d_tb_races.svh"
     `include "bb_l1d_tb_latency.svh"
+    `include "bb_l1d_tb_release.svh"
   endclass
 endpackage
