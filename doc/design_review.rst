@@ -273,6 +273,9 @@ These directed-random tests drive the concurrent activities of the block togethe
    * - ``release_flush_storm``
      - FLUSH or POWER_DOWN written after 30 to 150 cycles of held REQ credits, so that misses wait and the victim buffer is full, with peers asking for the lines and a snoop of every eviction. The core is paused or keeps issuing, the credits come back up to 300 cycles after the command, and the memory image is compared after each paused walk
      - passes
+   * - ``release_flush_starve``
+     - FLUSH or POWER_DOWN written after 20 to 200 cycles of held ACK or SRSP credits, with peers and snoops of evictions, and the credits released up to 300 cycles after the command
+     - fails on 4, 2 and 4 of the 20 seeds of the default, noamo and nofilter builds (``known``). In the SRSP rounds a snoop that waits for credits meets the walk's eviction of its line, as in ``release_starve_srsp``, and one failing ACK round shows the reuse of an MSHR ID of ``release_starve_ack``. Detach always waited for the held ACKs
    * - ``release_snoop_lifecycle``
      - peers on three crowded sets, with the home snooping the cache on every request for a shared line as an inexact directory would, grants delayed by up to 200 cycles, and load misses with merged stores under Shared and exclusive fills, so that snoops find lines waiting in an MSHR, being installed, being upgraded and waiting in the victim buffer
      - passes

@@ -143,6 +143,63 @@
       env.final_readback();
     endtask
 
+    // release_flush_starve: FLUSH or POWER_DOWN while the home holds back the ACK or SRSP credits,
+    // so that ACKs of finished misses and snoop answers are still waiting when the walk starts
+    task release_flush_starve();
+      bring_up();
+      cfg.evict_ack_latency = 24;
+      cfg.shuffle_beats = 1'b1;
+      cfg.interleave_percent = 30;
+      cfg.peer_percent = 20;
+      cfg.peer_evict_percent = 20;
+      cfg.probe_after_evict_percent = 50;
+      for (int round = 0; round < 6; round++) begin
+        bit          power;
+        bit          srsp;
+        int unsigned held;
+        power = rng.chance(50);
+        srsp = rng.chance(50);
+        cfg.fill_latency = rng.range(30, 100);
+        release_pools(rng.below(128), 3, 4, 4, 1, 32'h38000 + round * 32'h100);
+
+        // Run traffic, then hold one channel's credits
+        env.core.stream_remaining = 100000;
+        env.wait_cycles(rng.range(200, 600));
+        if (srsp) cfg.hold_srsp_credits = 1'b1;
+        else cfg.hold_ack_credits = 1'b1;
+        held = rng.range(20, 200);
+        env.wait_cycles(held);
+        env.core.stream_remaining = 0;
+        env.core.paused = 1'b1;
+
+        // Write the command, and release the credits some time after it
+        tb_log::info($sformatf("round %0d: %s after %0d cycles of held %s credits", round,
+                     either(power, "POWER_DOWN", "FLUSH"), held, either(srsp, "SRSP", "ACK")));
+        write_reg(REG_CMD, power ? CMD_POWER_DOWN : CMD_FLUSH);
+        env.wait_cycles(rng.range(0, 300));
+        cfg.hold_srsp_credits = 1'b0;
+        cfg.hold_ack_credits = 1'b0;
+        wait_status(power ? STATUS_DETACHED : STATUS_ATTACHED, 20000, either(power, "power-down", "flush"));
+
+        // Check what the home holds once the walk is over
+        if (power) begin
+          tb_log::check(vif.pwr_down_ready, "power-down-ready low after DetachAck");
+          tb_log::check(!env.home.core_attached, "home did not see Detach");
+        end
+        env.stop_peers();
+        env.wait_fabric_quiet();
+        if (power) check_memory_image("after POWER_DOWN");
+        if (power) begin
+          write_reg(REG_CMD, CMD_ATTACH);
+          wait_status(STATUS_ATTACHED, 1000, "attach");
+        end
+        release_settle();
+        env.spot_check(16);
+      end
+      cfg.probe_after_evict_percent = 0;
+      env.final_readback();
+    endtask
+
     // release_snoop_lifecycle: snoops of lines waiting in an MSHR, being installed, upgraded after
     // a Shared fill with merged stores, and waiting in the victim buffer
     task release_snoop_lifecycle();
