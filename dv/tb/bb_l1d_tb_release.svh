@@ -200,6 +200,51 @@
       env.final_readback();
     endtask
 
+    // release_snoop_held_srsp: a snoop that waits for SRSP credits while its line is evicted and
+    // its way refilled by dirty lines. The snoop must answer for its own line and leave the new
+    // lines alone.
+    task release_snoop_held_srsp();
+      bring_up();
+      for (int round = 0; round < 4; round++) begin
+        line_addr_t  target;
+        line_addr_t  drain;
+        int unsigned set;
+        int unsigned tag;
+        snp_msg_e    msg;
+        bit          dirty;
+        set = 20 + round * 7;
+        tag = 32'h3C000 + round * 32'h40;
+        target = line_at(tag, set);
+        drain = line_at(tag + 32'h20, (set + 3) % 128);
+        msg = round % 2 == 0 ? SNP_INVALID : SNP_SHARED;
+        dirty = round >= 2;
+        tb_log::info($sformatf("round %0d: %s of a %s line held back by SRSP credits", round, msg.name(),
+                     either(dirty, "dirty", "clean")));
+
+        // Make the target E or M and another line M
+        if (dirty) void'(store(addr_at(target, 1), 8'hFF, "make M"));
+        else void'(load(addr_at(target, 1), 8'hFF, "make E"));
+        void'(store(addr_at(drain, 0), 8'hFF, "make M"));
+        env.wait_quiet();
+
+        // Use up the SRSP credits with a data answer, then snoop the target
+        cfg.hold_srsp_credits = 1'b1;
+        peer_take(1, drain, REQ_READ_SHARED);
+        void'(release_peer_request(2, target, msg == SNP_INVALID));
+        env.wait_cycles(10);
+
+        // Evict the target and refill its set with dirty lines while the snoop waits
+        for (int k = 0; k < 5; k++) void'(store(addr_at(line_at(tag + 1 + k, set), k), 8'hFF, "refill"));
+        env.wait_cycles(400);
+        cfg.hold_srsp_credits = 1'b0;
+        env.wait_quiet();
+        for (int k = 0; k < 5; k++) void'(load(addr_at(line_at(tag + 1 + k, set), k), 8'hFF, "read back"));
+        void'(load(addr_at(target, 1), 8'hFF, "read back"));
+        env.wait_quiet();
+      end
+      env.final_readback();
+    endtask
+
     // release_snoop_lifecycle: snoops of lines waiting in an MSHR, being installed, upgraded after
     // a Shared fill with merged stores, and waiting in the victim buffer
     task release_snoop_lifecycle();

@@ -137,6 +137,7 @@ package bb_l1d_tb_tests_pkg;
         "latency_rewait_no_mshr": latency_rewait_no_mshr();
         "release_flush_storm": release_flush_storm();
         "release_flush_starve": release_flush_starve();
+        "release_snoop_held_srsp": release_snoop_held_srsp();
         "release_snoop_lifecycle": release_snoop_lifecycle();
         "release_atomic_evict": release_atomic_evict();
         "release_starve_req": release_credit_starve(0);
