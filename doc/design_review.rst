@@ -278,7 +278,7 @@ These directed-random tests drive the concurrent activities of the block togethe
      - fails on 4, 2 and 4 of the 20 seeds of the default, noamo and nofilter builds (``known``). In the SRSP rounds a snoop that waits for credits meets the walk's eviction of its line, as in ``release_starve_srsp``, and one failing ACK round shows the reuse of an MSHR ID of ``release_starve_ack``. Detach always waited for the held ACKs
    * - ``release_snoop_held_srsp``
      - the directed form of that snoop: a data answer uses up the 8 SRSP credits, the home holds them, a SnpInvalid or SnpShared of a line in E or M arrives, and five store misses to its set evict it and refill its way before the credits come back about 400 cycles later
-     - fails on every build (``known``). On the default and noamo builds every round answers with the data of a refilling line and invalidates or downgrades it, so its store is lost. On the nofilter build the two rounds on M lines answer with data for a line that was written back and acknowledged over 300 cycles earlier
+     - fails on every build (``known``). On the default and noamo builds every round answers with the data of a refilling line and invalidates or downgrades that line, and the store to an invalidated line is lost. On the nofilter build the two rounds on M lines answer with data for a line that was written back and acknowledged over 300 cycles earlier
    * - ``release_snoop_lifecycle``
      - peers on three crowded sets, with the home snooping the cache on every request for a shared line as an inexact directory would, grants delayed by up to 200 cycles, and load misses with merged stores under Shared and exclusive fills, so that snoops find lines waiting in an MSHR, being installed, being upgraded and waiting in the victim buffer
      - passes
