@@ -144,6 +144,16 @@ package bb_l1d_tb_tests_pkg;
         "latency_store_fill": latency_store_fill();
         "latency_store_snoop": latency_store_snoop();
         "latency_store_full_buffer": latency_store_full_buffer();
+        "release_flush_storm": release_flush_storm();
+        "release_flush_starve": release_flush_starve();
+        "release_snoop_held_srsp": release_snoop_held_srsp();
+        "release_snoop_lifecycle": release_snoop_lifecycle();
+        "release_atomic_evict": release_atomic_evict();
+        "release_starve_req": release_credit_starve(0);
+        "release_starve_srsp": release_credit_starve(1);
+        "release_starve_ack": release_credit_starve(2);
+        "release_mshr_fence": release_mshr_fence();
+        "release_dirty_conflicts": release_dirty_conflicts();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1613,5 +1623,6 @@ package bb_l1d_tb_tests_pkg;
     `include "bb_l1d_tb_races.svh"
     `include "bb_l1d_tb_latency.svh"
     `include "bb_l1d_tb_regs.svh"
+    `include "bb_l1d_tb_release.svh"
   endclass
 endpackage
