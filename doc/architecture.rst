@@ -494,7 +494,7 @@ The cache handles one snoop at a time. In the arrival cycle T of an SNP flit, it
    * - no match
      - answer Invalid at once and count ``snoop_filtered``
 
-A snoop that streams from a victim entry checks on its first flit that the entry still holds the line. If the entry was freed while the snoop waited for SRSP credits, the snoop answers Invalid.
+A snoop op or a stream waits until the fabric port holds SRSP credits for a whole data response. Meanwhile the core keeps running, so the line can be evicted and its way refilled with another line. A snoop that waited for a snoop op therefore reads the duplicate tags again once the credits are there (in the same way as a postponed read, announced to the pipeline) and acts on the new lookup. Without this second read, the op would take the state and data of whatever line had taken the way. A dirty victim entry is locked only while a snoop op for its line is in flight and while it streams, never during the wait, so an EvictAck in the wait frees it. A snoop that streams from a victim entry checks on its first flit that the entry still holds the line. If the entry was freed while the snoop waited for SRSP credits, the snoop answers Invalid.
 
 Snoop ops
 ~~~~~~~~~
@@ -520,7 +520,7 @@ The waits are bounded because the announce closes the core port and S0 from the 
 Data bursts
 ~~~~~~~~~~~
 
-A snoop op with data starts the burst in its S1 (``lsu_arr_snp_burst_valid_s1_o``). The arrays read dword 0 in that cycle and one dword per cycle after it, and each beat is valid in the cycle after its read. The snoop controller passes each beat to the fabric port, which registers it. A data burst has the highest priority on its bank and never pauses. The controller issues a snoop op that can return data, or starts a stream from a victim entry, only when the fabric port holds enough SRSP credits for the whole response (``fab_snp_srsp_credits_ok_i``). The SNP credit is returned with the last response flit.
+A snoop op with data starts the burst in its S1 (``lsu_arr_snp_burst_valid_s1_o``). The arrays read dword 0 in that cycle and one dword per cycle after it, and each beat is valid in the cycle after its read. The snoop controller passes each beat to the fabric port, which registers it. A data burst has the highest priority on its bank and never pauses. The controller issues a snoop op, or starts a stream from a victim entry, only when the fabric port holds enough SRSP credits for a whole data response (``fab_snp_srsp_credits_ok_i``), even when the line is in S and the answer will have no data. The SNP credit is returned with the last response flit.
 
 Without the snoop filter
 ~~~~~~~~~~~~~~~~~~~~~~~~

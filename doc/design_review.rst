@@ -315,10 +315,10 @@ These directed-random tests drive the concurrent activities of the block togethe
      - passes
    * - ``release_flush_starve``
      - FLUSH or POWER_DOWN written after 20 to 200 cycles of held ACK or SRSP credits, with peers and snoops of evictions, and the credits released up to 300 cycles after the command
-     - fails on 4, 2 and 4 of the 20 seeds of the default, noamo and nofilter builds (``known``). In the SRSP rounds a snoop that waits for credits meets the walk's eviction of its line, as in ``release_starve_srsp``, and one failing ACK round shows the reuse of an MSHR ID of ``release_starve_ack``. Detach always waited for the held ACKs
+     - passes. It first failed on 4, 2 and 4 of the 20 seeds of the default, noamo and nofilter builds: in the SRSP rounds a snoop that waited for credits met the walk's eviction of its line, as in ``release_starve_srsp``, and one ACK round showed the reuse of an MSHR ID of ``release_starve_ack``. Detach always waited for the held ACKs
    * - ``release_snoop_held_srsp``
      - the directed form of that snoop: a data answer uses up the 8 SRSP credits, the home holds them, a SnpInvalid or SnpShared of a line in E or M arrives, and five store misses to its set evict it and refill its way before the credits come back about 400 cycles later
-     - fails on every build (``known``). On the default and noamo builds every round answers with the data of a refilling line and invalidates or downgrades that line, and the store to an invalidated line is lost. On the nofilter build the two rounds on M lines answer with data for a line that was written back and acknowledged over 300 cycles earlier
+     - passes. It first failed on every build. On the default and noamo builds every round answered with the data of the refilling line and invalidated or downgraded that line, so the store to the invalidated line was lost. On the nofilter build the rounds on M lines answered with data for a line that had been written back and acknowledged over 300 cycles earlier, because the victim entry stayed locked during the wait. The snoop controller now reads the duplicate tags again after the wait and locks a victim entry only while an op or a stream needs it
    * - ``release_snoop_lifecycle``
      - peers on three crowded sets, with the home snooping the cache on every request for a shared line as an inexact directory would, grants delayed by up to 200 cycles, and load misses with merged stores under Shared and exclusive fills, so that snoops find lines waiting in an MSHR, being installed, being upgraded and waiting in the victim buffer
      - passes
@@ -330,7 +330,7 @@ These directed-random tests drive the concurrent activities of the block togethe
      - passes
    * - ``release_starve_srsp``
      - the same with SRSP credits held
-     - fails on every seed of every build (``known``). A snoop that waits for SRSP credits is answered after its line has been evicted. On the default and noamo builds it answers with the data of the line that took its way and invalidates or downgrades that line, so a dirty line is lost. On the nofilter build it answers InvalidData long after the EvictAck of its line
+     - passes. It first failed on every seed of every build, for the reason given under ``release_snoop_held_srsp``
    * - ``release_starve_ack``
      - the same with ACK credits held, with 1 or 2 ACK credits
      - fails on 18, 17 and 20 of the 20 seeds of the default, noamo and nofilter builds (``known``). An MSHR ID is sent again while two Fills on it wait for their ACKs, above the two open grants per ID that the *Bushbaby-L1D interface specification* allows (Fabric port, ACK)

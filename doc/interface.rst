@@ -220,7 +220,7 @@ any          dirty victim entry   unchanged      InvalidData
 any          clean victim entry   unchanged      Invalid
 ============ ==================== ============== =============================================
 
-A line is in I when it is not valid in the cache, even while a miss of this cache for it is outstanding. A line in a victim entry is waiting for the home's acknowledgement of its WriteBackDirty or EvictClean. The victim entry is answered as shown and stays until its acknowledgement, so the writeback that follows a snoop is stale.
+A line is in I when it is not valid in the cache, even while a miss of this cache for it is outstanding. A line in a victim entry is waiting for the home's acknowledgement of its WriteBackDirty or EvictClean. The victim entry is answered as shown and stays until its acknowledgement, so the writeback that follows a snoop is stale. A snoop that waits for SRSP credits is answered for the state of its line when the credits are there. When the line has left the cache in the wait and its eviction has been acknowledged, the answer is Invalid.
 
 Snoop latency is counted from the cycle in which the SNP flit is valid at the input to the cycle in which the last SRSP flit is valid at the output. It is bounded as follows, provided the cache holds at least 8 SRSP credits when the snoop arrives. A snoop never waits for the core, for a miss or for REQ.
 

@@ -327,9 +327,10 @@ module bb_snoop_ctrl
         endcase
       end
 
+      // Look the dup tags up again after the wait, because the line may have left its way
       SNP_WAIT: begin
         if (credits_ok) begin
-          state_d = wait_vb_q ? SNP_VB : SNP_OP;
+          state_d = wait_vb_q ? SNP_VB : (SNOOP_FILTER_EN ? SNP_READ : SNP_OP);
         end
       end
 
@@ -443,10 +444,12 @@ module bb_snoop_ctrl
   // Victim entry read
   // Lock a dirty entry with its data from the lookup on, and while a snoop op for its line is in
   // flight, so that an EvictAck in the cycle the answer is chosen cannot free it under the snoop.
+  // The entry is not locked while the snoop waits for SRSP credits, so that an EvictAck in the
+  // wait frees it and the snoop answers as for a line that has left the cache.
   assign vb_hold = vb_snp_lookup_i.hit && vb_snp_lookup_i.dirty && vb_snp_lookup_i.data_ready;
-  assign lock_held = (state_q == SNP_VB) || ((state_q == SNP_WAIT) && wait_vb_q);
+  assign lock_held = (state_q == SNP_VB) && ((beat_q != '0) || vb_recheck_ok);
   assign snp_vb_lock_valid_o = lock_held || (vb_hold && ((state_q == SNP_LOOKUP) ||
-      (state_q == SNP_WAIT) || (state_q == SNP_OP) || (state_q == SNP_RESULT)));
+      (state_q == SNP_OP) || (state_q == SNP_RESULT)));
   assign snp_vb_lock_id_o = lock_held ? lock_id_q : vb_snp_lookup_i.id;
   assign snp_vb_rd_beat_o = beat_q;
 

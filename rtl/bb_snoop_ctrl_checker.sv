@@ -165,10 +165,11 @@ module bb_snoop_ctrl_checker
     a_read_retry :
     assert property (in_read && !lsu_snp_dtag_wr_valid_i |-> dtag_rd_en ##1 in_lookup);
 
-    // Answer a miss in the compare cycle, 2 cycles after arrival plus one per postponed read
+    // Answer a miss in the compare cycle, 2 cycles after arrival plus one per postponed read when
+    // the snoop found its SRSP credits, later when it had to wait and read the dup tags again
     a_miss_answer :
     assert property (
-      in_lookup && lookup_miss |-> snp_fab_srsp_valid_o && (age_q == 1 + write_wait_q)
+      in_lookup && lookup_miss |-> snp_fab_srsp_valid_o && (!bounded_q || (age_q == 1 + write_wait_q))
     );
   end else begin : g_no_filter
     wire unused_filter;
