@@ -453,7 +453,7 @@ Held LR ACK
 
 The ACK of a fill that an LR caused is moved into a one-entry register when its MSHR retires. It is sent when the SC leaves S2, when another atomic is accepted, or after 32 cycles, whichever comes first. The home keeps the line meanwhile, so a contended LR/SC loop makes progress without any snoop being delayed. A second LR ACK that finds the register full pushes the older one out first.
 
-The MSHR can be reused while its ACK is held, so two grants with one transaction ID can be open at the home. This is why the ACK carries the line address. ``mshr_lsu_empty_o`` and ``mshr_pwr_empty_o`` stay low while an ACK is held.
+The MSHR can be reused while its ACK is held, and again while the ACK of its next grant waits in the ACK register for a credit, so up to three grants with one transaction ID can be open at the home. This is why the ACK carries the line address. ``mshr_lsu_empty_o`` and ``mshr_pwr_empty_o`` stay low while an ACK is held.
 
 Other outputs
 ~~~~~~~~~~~~~

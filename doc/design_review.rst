@@ -333,7 +333,7 @@ These directed-random tests drive the concurrent activities of the block togethe
      - fails on every seed of every build (``known``). A snoop that waits for SRSP credits is answered after its line has been evicted. On the default and noamo builds it answers with the data of the line that took its way and invalidates or downgrades that line, so a dirty line is lost. On the nofilter build it answers InvalidData long after the EvictAck of its line
    * - ``release_starve_ack``
      - the same with ACK credits held, with 1 or 2 ACK credits
-     - fails on 18, 17 and 20 of the 20 seeds of the default, noamo and nofilter builds (``known``). An MSHR ID is sent again while two Fills on it wait for their ACKs, above the two open grants per ID that the *Bushbaby-L1D interface specification* allows (Fabric port, ACK)
+     - passes. It first failed on 18, 17 and 20 of the 20 seeds of the default, noamo and nofilter builds, because an MSHR ID was sent again while two Fills on it waited for their ACKs (one for an ACK credit, one held for an LR), above the two open grants per ID that the *Bushbaby-L1D interface specification* then allowed. The home matches ACKs by line address, so the specification (Fabric port, ACK) now allows three, and the home model checks that bound
    * - ``release_mshr_fence``
      - 8 misses with 4 merged loads and stores each, 10 more stores to their lines, a FENCE, 8 more accesses and a second FENCE, with some lines held by peers first and snooped while the misses wait. Each FENCE must answer after every older access, and a peer's read after the last one must see every store
      - passes

@@ -260,7 +260,7 @@ Field       Bits   Meaning
 ``line``    34     line address
 =========== ====== ============================================================
 
-The cache sends exactly one ACK after every Fill, error fills included, and after every UpgradeGrant. The home matches the ACK by its line address. An MSHR can be reused while an ACK of its earlier fill is still held (see LR and SC below), so two grants with one ID can be open at once.
+The cache sends exactly one ACK after every Fill, error fills included, and after every UpgradeGrant. The home matches the ACK by its line address. An MSHR can be reused while the ACKs of two of its earlier grants still wait, one for an ACK credit and one held for an LR (see LR and SC below), so up to three grants with one ID can be open at once.
 
 Home obligations
 ~~~~~~~~~~~~~~~~

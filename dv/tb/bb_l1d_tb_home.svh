@@ -322,9 +322,9 @@ class home_node;
     bit      atomic;
     atomic = flit.msg == REQ_ATOMIC_UNCACHED;
     tb_log::check(core_attached, $sformatf("%s from a detached cache", flit.msg.name()));
-    // An MSHR may be reused while the ACK of its earlier grant is held, so one answered and
-    // unacknowledged grant per ID is allowed
-    tb_log::check(flit.txn < 8 && !txn_open[flit.txn] && txn_grants[flit.txn[2:0]] <= 1, $sformatf(
+    // An MSHR may be reused while the ACKs of two earlier grants wait, one for an ACK credit and
+    // one held for an LR, so two answered and unacknowledged grants per ID are allowed
+    tb_log::check(flit.txn < 8 && !txn_open[flit.txn] && txn_grants[flit.txn[2:0]] <= 2, $sformatf(
                   "%s uses txn %0d, which is not a free MSHR id", flit.msg.name(), flit.txn));
     if (flit.txn < 8 && txn_grants[flit.txn[2:0]] != 0) txn_reuses++;
     tb_log::check(atomic ? 1'b1 : flit.addr[5:0] == 0, $sformatf(
