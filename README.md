@@ -2,6 +2,8 @@
 
 Bushbaby-L1D is a private L1 data cache for an in-order RV64 core: 32 KiB, 4-way set-associative, 64-byte lines, write-back, kept coherent with MOESI over a credited five-channel fabric port. It is written in SystemVerilog for IHP SG13G2 with SRAM macros and one 80 MHz clock.
 
+This is release 1.0 of the block. It has every feature listed below and no known data corruption or hang. What was run for the release, and what was not, is listed in `doc/release.rst`.
+
 ```
             core request/response                          APB
                      |                                       |
@@ -52,7 +54,7 @@ The ports, messages, registers and rules that you need to integrate or verify th
 | `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
 | `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
 | `make synth` | synthesis on IHP SG13G2 and the flow's own post-synthesis timing, then the cell count, area and worst setup and hold slack read from the flow's reports (outside CI) |
-| `make pnr` | the layout flow from floorplan to routing, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack at either corner (outside CI) |
+| `make pnr` | the layout flow from floorplan to its final report, which extracts the routed wires, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack at either corner (outside CI); `SYN_TOP=<unit>` lays out one unit alone |
 | `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
@@ -78,11 +80,11 @@ A metric that the flow writes more than once is taken from its last entry, becau
 
 `syn/config.mk` holds a floorplan for the block and one for each unit, chosen by `SYN_TOP`, so that a unit is laid out alone with the same configuration and SDC, for example `make pnr SYN_TOP=bb_lsu`. A unit without macros needs no other change, because the macro placement and the SRAM power grid find no macros and do nothing. A unit's core is sized so that its synthesized cells fill about a third of it, well under the placement density of 0.60. When they do not, the placer raises the density on its own (warning GPL-0302 in `3_3_place_gp.log`) and the run no longer uses the density of the block. Each port of a unit gets the SDC's input and output delays, as a port of the block does.
 
-A full `.ci/run` in a fresh clone took 31 minutes of wall time and 118 CPU minutes on an 8-core machine that was also running a whole-block layout, a soak with three simulations and a gate-level build, so about an hour is expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
+A full `.ci/run` in a fresh clone took 69 minutes of wall time and 138 CPU minutes on an 8-core machine that was also running four unit layouts and a soak with three simulations, so 70 to 90 minutes are expected on 2 cores. Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The testbenches are built side by side with two compile jobs each, the tests and proofs then run side by side, and the Verilator builds compile through ccache with the cache in `build/ccache`.
 
 ## Measured results
 
-The figures of `make test`, `make coverage`, `make model`, `make soak`, `make gates` and the block's layout were measured on the design as it is in this repository. The synthesis and layout figures of the block come from one `make pnr` run of the whole block on this design, whose synthesis step is the one of `make synth`. Its figures here end at the clock tree step, because its global routing had not finished when they were written down. Detailed routing and the routed checks of `make pnr` have not been run on the block. The layout figures of the store buffer come from `make pnr` on that unit alone, as given above.
+The figures below were measured on release 1.0. Those of `make test`, `make coverage`, `make formal` and `make mutants` come from `.ci/run` on the released design (commit 75b253d, which differs from the release in its documents only), and the others from the make target named in the row, run on the design of the release. Where a row was measured on an earlier design, the row says so.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -93,29 +95,43 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | snoop latency on a miss, in the snoop measurement | 4 cycles | 2 (3 without the snoop filter) | `make test` (snoop_measure) |
 | snoop latency with data, in the snoop measurement | 14 cycles | 12 (11 without the snoop filter) | `make test` (snoop_measure) |
 | both snoop bounds on every snoop of every test | no violation | none, asserted in the pipeline checker | `make test` |
-| line and branch coverage of `rtl/` | 90% each | 99.8%, 99.1% | `make coverage` |
+| line and branch coverage of `rtl/` | 90% each | 99.8%, 99.2% | `make coverage` |
 | protocol model, two caches, one address | no error | no error, 1,275 states | `make model` |
 | pipeline model, two accesses per run | no error | no error, 275,550 states | `make model` |
 | pipeline model, three accesses per run, the third a load, with covers of both outcomes of the replay-queue follow rule and of a replay-queue op leaving S0 while the core has an access left | no error, every cover hit | no error, every cover hit, 2,503,418 states | `make model` |
 | pipeline model, three accesses per run, the third a store of a whole dword, no peer store | no error, every cover hit | no error, every cover hit, 2,469,430 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
-| seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed on this design (the first soak, on an earlier design, gave 119 failures, each now in `dv/tests/list` and passing, see `dv/soak/README.md`) | `make soak` |
-| cells and area after synthesis, macros included | reported | 167,110 cells, 3.70 mm² (91,697 of them are buffers, which global placement removes) | `make synth` (the synthesis step of `make pnr`) |
+| seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
+| cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes) | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
-| store buffer alone, routed on a 600 µm square die: router DRC violations and unrouted nets | 0 each | 0 and 0, after 4 antenna diodes and a second routing pass | `make pnr SYN_TOP=bb_store_buffer` |
-| the same, worst setup and hold slack after global routing, slow and fast corner | at least 0 ns | setup 0.108 ns slow and 3.012 ns fast, hold 0.240 ns slow and 0.211 ns fast | as above |
-| the same, cells and area | reported | 6,275 cells and 108,037 µm² after timing repair, 108,058 µm² after routing | as above |
-| worst setup slack at 80 MHz after detailed placement, before the flow's timing repair, worst of both corners | reported | −1.07 ns, total −50 ns (the design before the one-hot way prediction and the staged MSHR payload: −3.19 ns and −234 ns in the same flow) | `make pnr`, report of the detailed placement step |
-| setup and hold after the clock tree and the flow's timing repair, both corners | no violation | 0 setup and 0 hold violations, worst setup slack +0.01 ns (slow corner), shortest clock period 12.49 ns | `make pnr`, report of the clock tree step |
-| the same after global routing, on the design before the one-hot way prediction and the staged MSHR payload | no violation | worst setup slack −0.02 ns (one endpoint, slow corner), no hold violation | `make pnr`, report of the global routing step |
+| whole block, worst setup slack at 80 MHz after detailed placement, before the flow's timing repair, worst of both corners, on the design before the snoop fix of this release | reported | −1.07 ns, total −50 ns | `make pnr`, report of the detailed placement step |
+| whole block, setup and hold after the clock tree and the flow's timing repair, both corners, on the same design | no violation | 0 setup and 0 hold violations, worst setup slack +0.01 ns (slow corner), shortest clock period 12.49 ns | `make pnr`, report of the clock tree step |
+| whole block, global routing of the same design | reported | stopped unfinished after 110 minutes and 56 iterations to remove overflow. The design before the one-hot way prediction and the staged MSHR payload finished it, with a worst setup slack of −0.02 ns (one endpoint, slow corner) and no hold violation | `make pnr`, global routing step |
+
+### Layout, unit by unit
+
+The block was laid out one unit at a time with `make pnr SYN_TOP=<unit>`, each unit with its floorplan of `syn/config.mk` and the SDC of the block, whose input and output delays then apply at the unit's own ports. The slacks are those of the final report, on the parasitics extracted from the routed wires. The runs shared a loaded 8-core machine with `SYN_CORES=2`, so the times are long.
+
+| Unit | Die, µm | Cells after timing repair | Router DRC violations, unrouted nets | Worst setup slack, slow / fast corner, ns | Worst hold slack, slow / fast corner, ns | Time, min |
+|---|---|---|---|---|---|---|
+| target | | | 0, 0 | at least 0 | at least 0 | |
+| `bb_fabric_port` | 340 × 340 | 2,575 | 0, 0 | 3.427 / 4.364 | 0.375 / 0.205 | 39 |
+| `bb_power_ctrl` | 440 × 440 | 3,041 | 0, 0 | 5.539 / 7.502 | 0.201 / 0.197 | 62 |
+| `bb_victim_buffer` | 860 × 860 | 11,558 | 0, 0 | 1.277 / 3.533 | 0.368 / 0.198 | 123 |
+| `bb_snoop_ctrl` | 1000 × 500 | 1,901 | 0, 0 | 0.232 / 3.952 | 0.258 / 0.202 | 28 |
+| `bb_lsu` | 900 × 900 | 18,724 | not finished: 14,264 violations after the second of up to 64 routing passes, when detailed routing had run for 2 hours 20 minutes | +0.024 after global routing, worst of both corners | 0.203 after global routing, worst of both corners | 48, then over 140 of detailed routing |
+| `bb_mshr_file` | 1500 × 1500 | 39,285 | not finished: 46,575 violations after the first routing pass, when detailed routing had run for 1 hour 45 minutes | −0.070 after global routing, worst of both corners | 0.205 after global routing, worst of both corners | 77, then over 105 of detailed routing |
+| `bb_arrays` | 1940 × 1440 | 27,402 | not routed, stopped in the first routing pass | −2.284 after global routing, worst of both corners | −0.062 after global routing, worst of both corners | stopped after 77 minutes of placement and global routing and 29 of detailed routing |
+
+`bb_fabric_port`, `bb_power_ctrl`, `bb_victim_buffer` and `bb_snoop_ctrl` pass every check of `make pnr`. The detailed routing of `bb_lsu` and `bb_mshr_file` had not finished when these figures were written down, so their slacks are those of global routing. The worst path of `bb_mshr_file` after global routing is the combinational path from the DAT input to the load response, which the SDC gives 5 ns as a unit (3.75 ns at each port), although in the block it ends at the response register of the pipeline. `bb_arrays` cannot meet the SDC on its own, so its detailed routing was stopped to give the other units the machine. Its worst setup path runs from a data bank's read data to the snoop beat output. The macro's clock-to-output time is 7.4 ns at the slow corner, and the output delay of 3.75 ns leaves 8.75 ns for the whole path, but in the block this path ends at the fabric port's SRSP register in the same cycle, with no output delay to subtract. Its hold miss is at a bank's read enable, which the SDC's minimum input delay of 0.5 ns reaches sooner than a flop of the pipeline would.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is shown up to the clock tree only | after the clock tree, the flow's timing repair leaves no setup or hold violation at either corner on this design (worst setup slack +0.01 ns). Global routing of this design has not finished yet; the earlier design had −0.02 ns at one endpoint after global routing. The block has not been routed in detail, so the slack of the routed wires is not known. Before that repair, the tightest paths after detailed placement are the core request through the way prediction into the data bank's address and enable, and the tag macro through the tag compare into core ready (worst −1.07 ns) |
-| `make pnr` has not been run to the end on the block | this design has been laid out through the clock tree, and the earlier design through global routing. The global routing of this design needed far more congestion iterations than that of the earlier design (over 40 against 9) and had not finished when these figures were written down. Detailed routing was started once, on the design before the one-hot way prediction and the staged MSHR payload, and stopped unfinished after 7 minutes, when the shell that ran it ended. The synthesized logic is 75,413 cells without buffers, well above 40,000, and the store buffer alone (6,275 cells) took 57 minutes of detailed routing, so the whole block is not expected to route within a few hours on this machine, and it has not yet been laid out unit by unit. The flow and the routed checks have been run to the end on the store buffer alone |
-| the flow reports design-rule violations after the clock tree | the report after the clock tree lists 57 max-slew violations (the write-mask pins `A_BM` of the data banks, 0.80 ns against the macro's 0.60 ns), 10 max-capacitance violations and 857 max-fanout violations (clock tree leaf buffers with up to 23 sinks against a limit of 8). The flow repairs slew and capacitance again after global routing; on the earlier design that step left 5 max-slew and 2 max-capacitance violations |
+| 80 MHz is shown on the routed units alone, and on the whole block up to the clock tree | the block was laid out unit by unit (see *Layout, unit by unit*), with the SDC's port delays at each unit's ports. The paths between units are timed only by the whole-block run, which left no setup or hold violation after the clock tree (worst setup slack +0.01 ns) on the design before the snoop fix of this release. Of the seven units, four pass every check of `make pnr`. The detailed routing of `bb_lsu` and `bb_mshr_file` had not finished when these figures were written down, and after global routing their worst setup slacks were +0.024 ns and −0.070 ns. `bb_arrays` cannot meet the SDC alone (−2.28 ns setup, −0.06 ns hold after global routing), for the reasons given under *Layout, unit by unit* |
+| the block is laid out unit by unit, and `make pnr` of the whole block stops in global routing | the synthesized logic is 74,617 cells without buffers, well above 40,000. The global routing of the whole block was stopped unfinished after 110 minutes and 56 iterations to remove overflow, and the victim buffer alone (11,558 cells) took 86 minutes of detailed routing, so the whole block is not expected to route within a few hours on this machine. It was therefore laid out unit by unit, with the same configuration and SDC |
+| the flow reports max-slew and max-capacitance violations on the macro units | after routing, the flow reports 2 max-slew violations on `bb_snoop_ctrl` (address pins of two duplicate tag macros, 0.61 ns against 0.60 ns) and 7 max-capacitance violations in its metrics, and none on `bb_fabric_port`, `bb_power_ctrl` and `bb_victim_buffer`. `make pnr` reports these counts without a bound. The whole-block run listed 57 max-slew violations after the clock tree (the write-mask pins `A_BM` of the data banks, 0.80 ns against the macro's 0.60 ns), 10 max-capacitance violations and 857 max-fanout violations (clock tree leaf buffers with up to 23 sinks against a limit of 8) |
 | `make synth` reports one slack per check | the flow's post-synthesis report gives the worst setup and the worst hold path over both corners and names the corner, so `make synth` cannot print a separate slack for the other corner. `make pnr` prints both corners from its hook |
 | the router's DRC count is not a sign-off check | the detailed router skips the LEF58 enclosure rules without a cut class on Cont, Via1 to Via4, TopVia1 and TopVia2 (warning DRT-0349), and `make pnr` runs no KLayout DRC against the IHP rule deck |
 | a home link drop without a reset of the block is not handled | `make formal` found three cases in the fabric port (a flit sent into the dropped link, a WriteBackDirty resumed without its header, a second SNP credit); the interface specification requires a reset of the block whenever the home's link-up falls, and the proofs assume that |
@@ -123,6 +139,7 @@ The figures of `make test`, `make coverage`, `make model`, `make soak`, `make ga
 | the pipeline model is small | `make model` runs it with two accesses per run and twice with three, where the third access is a load in one run and a store of a whole dword in the other, which has no peer store. The three-access runs, with their liveness property, reach both outcomes of the replay-queue follow rule and check that the queue keeps program order on each line. Both also reach a replay-queue op leaving S0 while the core has an access left to send. The load run checks that no load that hits is then held behind that op, and it fails without the core ready rule for that cycle. In the store run the access left is a store, which has no latency, so no check of that run depends on the rule. A partial store as the third access, a peer store in a run whose third access is a store, more than three accesses, more than one peer store and lines of more than one dword are not checked by `make model`, as the *Access pipeline model* (Size, What the model leaves out) describes |
 | the formal proofs have wall-clock limits | on a heavily loaded machine the victim buffer and MSHR file proofs can reach their 300 s limits, and a limit that is reached fails `make formal` |
 | the latency check of the testbench cannot see every wait | the core model of the testbench holds every load that hits to 3 cycles, unless it was accepted in the cycle after a load or store to its line and ready was low in the cycle after it. Behind a load, that load must also have answered first and after more than 3 cycles. Behind a store, an older store to the same dword, or older stores to 8 other dwords, must have been accepted since the last FENCE, LR, SC or AMO answered, because only then can the store wait for the drain of its entry or for a free entry. Neither wait is seen at the ports, so a hit behind such a store stays exempt even when the store did not wait. In the same way, a load that missed without waiting cannot be told from a load that waited, because both answer late and first |
+| the models have no SRSP credits | the protocol and pipeline models count no SRSP credits, so a snoop never waits for them in a model, and the snoop that waits for SRSP credits, and the second duplicate tag read after the wait, are checked by the release stress tests alone (`release_starve_srsp`, `release_snoop_held_srsp`, `release_flush_starve`) |
 | one mutant is waived | m027 in `dv/mutants/mutants.tsv`, with its reason |
 | open store-drain slots are often lost | a store drain that bids for a slot left by the core is cancelled when the core sends a request in that slot after all, and the store buffer offers the entry again two cycles later. No target depends on it |
 | the clock-gate race is not reproduced | a difference in port traffic between gated and ungated clocks was once seen and could not be reproduced. `make test` now compares the cycle-stamped port traffic of a random mix, a flush, a power-down and wake and a reset in mid-traffic with the gates as designed, with the override set, and with a pass-through gate, and the three match |

@@ -45,4 +45,4 @@ Add `+trace +trace_from=N +trace_to=M` to print the port traffic around a failin
 | the home model reported data from a line that it does not record for the cache | random 1014, 1022, 1041, 1043 | testbench. The home model now keeps a record of a dirty victim entry that answered a snoop, and accepts the same data again until the writeback arrives |
 | the home model sent an EvictAck later than 24 cycles | random 1011 | testbench. The home model no longer lets its random DAT idle push an EvictAck past its own deadline |
 
-A second soak on the design with these fixes, with the same seeds, gave 750 passed and 0 failed. A third soak, with the same seeds, on the design with the one-hot way prediction, the staged MSHR payload and the closed core port after a replay-queue op, also gave 750 passed and 0 failed.
+A second soak on the design with these fixes, with the same seeds, gave 750 passed and 0 failed. A third soak, with the same seeds, on the design with the one-hot way prediction, the staged MSHR payload and the closed core port after a replay-queue op, also gave 750 passed and 0 failed. A fourth soak, with the same seeds, on the design of release 1.0 (with the second duplicate tag read after a snoop's wait for SRSP credits) gave 750 passed and 0 failed in 67 minutes with `SOAK_JOBS=3` on a loaded machine.
