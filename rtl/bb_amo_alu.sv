@@ -1,7 +1,7 @@
 // Atomic memory operation ALU
 
 module bb_amo_alu
-  import bb_l1d_pkg::*;
+  import bb_fabric_pkg::*;
 (
     input  amo_fn_e amo_fn_i,
     input  strb_t   strb_i,

@@ -1,6 +1,7 @@
 // APB register file
 
 module bb_apb_regs
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     localparam int unsigned COUNTERS = $bits(events_t),

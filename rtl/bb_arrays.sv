@@ -1,6 +1,7 @@
 // Tag, state and data arrays
 
 module bb_arrays
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
   input logic clk_i,

@@ -1,6 +1,7 @@
 // Array checks
 
 module bb_arrays_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
   input logic clk_i,

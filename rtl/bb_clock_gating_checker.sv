@@ -3,6 +3,7 @@
 // The checker samples the asynchronous reset in its properties.
 /* verilator lint_off SYNCASYNCNET */
 module bb_clock_gating_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Event counters
 
 module bb_event_counters
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     localparam int unsigned COUNTERS = $bits(events_t)

@@ -1,6 +1,7 @@
 // Fabric port
 
 module bb_fabric_port
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Bushbaby-L1D top level
 
 module bb_l1d
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit AMO_EN = 1'b1,

@@ -2,23 +2,17 @@
 
 package bb_l1d_pkg;
 
+  import bb_fabric_pkg::*;
+
   // Each unit uses only some of the shared constants.
   /* verilator lint_off UNUSEDPARAM */
 
   // Geometry
-  localparam int unsigned PADDR_W = 40;
-  localparam int unsigned DATA_W = 64;
-  localparam int unsigned STRB_W = DATA_W / 8;
-  localparam int unsigned LINE_BYTES = 64;
-  localparam int unsigned OFFSET_W = 6;
-  localparam int unsigned DWORDS = LINE_BYTES / STRB_W;
-  localparam int unsigned DWORD_W = 3;
   localparam int unsigned WAYS = 4;
   localparam int unsigned WAY_W = 2;
   localparam int unsigned SETS = 128;
   localparam int unsigned SET_W = 7;
   localparam int unsigned TAG_W = PADDR_W - SET_W - OFFSET_W;
-  localparam int unsigned LINE_ADDR_W = PADDR_W - OFFSET_W;
   localparam int unsigned DWORD_ADDR_W = PADDR_W - 3;
   localparam int unsigned BANK_ROW_W = SET_W + DWORD_W;
   localparam int unsigned UTAG_W = 5;
@@ -44,7 +38,6 @@ package bb_l1d_pkg;
   localparam int unsigned CORE_ID_W = 6;
 
   // Fabric port
-  localparam int unsigned TXN_ID_W = 4;
   localparam logic [TXN_ID_W-1:0] TXN_VB_BASE = 4'd8;
   localparam logic [TXN_ID_W-1:0] TXN_PWR = 4'd12;
   localparam int unsigned SNP_CREDITS = 1;
@@ -61,30 +54,16 @@ package bb_l1d_pkg;
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'hBB1D_0100;
 
   // Address fields
-  typedef logic [PADDR_W-1:0] paddr_t;
-  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SET_W-1:0] set_t;
   typedef logic [WAY_W-1:0] way_t;
-  typedef logic [DWORD_W-1:0] dword_t;
   typedef logic [BANK_ROW_W-1:0] bank_row_t;
   typedef logic [UTAG_W-1:0] utag_t;
-  typedef logic [DATA_W-1:0] data_t;
-  typedef logic [STRB_W-1:0] strb_t;
   typedef logic [CORE_ID_W-1:0] core_id_t;
-  typedef logic [TXN_ID_W-1:0] txn_id_t;
   typedef logic [MSHR_ID_W-1:0] mshr_id_t;
   typedef logic [VB_ID_W-1:0] vb_id_t;
   typedef logic [WAYS-1:0] way_mask_t;
 
-  // MOESI; I is zero so that a cleared state array holds no valid line
-  typedef enum logic [2:0] {
-    ST_I = 3'd0,
-    ST_S = 3'd1,
-    ST_E = 3'd2,
-    ST_O = 3'd3,
-    ST_M = 3'd4
-  } moesi_e;
 
   // Core operations
   typedef enum logic [2:0] {
@@ -96,17 +75,6 @@ package bb_l1d_pkg;
     OP_FENCE = 3'd5
   } core_op_e;
 
-  typedef enum logic [3:0] {
-    AMO_SWAP = 4'd0,
-    AMO_ADD  = 4'd1,
-    AMO_AND  = 4'd2,
-    AMO_OR   = 4'd3,
-    AMO_XOR  = 4'd4,
-    AMO_MIN  = 4'd5,
-    AMO_MAX  = 4'd6,
-    AMO_MINU = 4'd7,
-    AMO_MAXU = 4'd8
-  } amo_fn_e;
 
   typedef struct packed {
     core_op_e op;
@@ -125,81 +93,6 @@ package bb_l1d_pkg;
     logic     err;
   } core_rsp_t;
 
-  // REQ channel, cache to home
-  typedef enum logic [3:0] {
-    REQ_READ_SHARED     = 4'd0,
-    REQ_READ_UNIQUE     = 4'd1,
-    REQ_UPGRADE         = 4'd2,
-    REQ_WRITEBACK_DIRTY = 4'd3,
-    REQ_EVICT_CLEAN     = 4'd4,
-    REQ_ATOMIC_UNCACHED = 4'd5,
-    REQ_DETACH          = 4'd6,
-    REQ_ATTACH          = 4'd7
-  } req_msg_e;
-
-  typedef struct packed {
-    req_msg_e msg;
-    txn_id_t  txn;
-    paddr_t   addr;
-    logic     data_flit;
-    dword_t   beat;
-    logic     last;
-    data_t    data;
-    strb_t    strb;
-    amo_fn_e  amo_fn;
-  } req_flit_t;
-
-  // SNP channel, home to cache
-  typedef enum logic [0:0] {
-    SNP_SHARED  = 1'b0,
-    SNP_INVALID = 1'b1
-  } snp_msg_e;
-
-  typedef struct packed {
-    snp_msg_e   msg;
-    line_addr_t line;
-  } snp_flit_t;
-
-  // SRSP channel, cache to home
-  typedef enum logic [1:0] {
-    SRSP_INVALID      = 2'd0,
-    SRSP_SHARED       = 2'd1,
-    SRSP_INVALID_DATA = 2'd2,
-    SRSP_OWNED_DATA   = 2'd3
-  } srsp_msg_e;
-
-  typedef struct packed {
-    srsp_msg_e  msg;
-    line_addr_t line;
-    dword_t     beat;
-    logic       last;
-    data_t      data;
-  } srsp_flit_t;
-
-  // DAT channel, home to cache
-  typedef enum logic [2:0] {
-    DAT_FILL          = 3'd0,
-    DAT_UPGRADE_GRANT = 3'd1,
-    DAT_EVICT_ACK     = 3'd2,
-    DAT_ATOMIC_DATA   = 3'd3,
-    DAT_DETACH_ACK    = 3'd4,
-    DAT_ATTACH_ACK    = 3'd5
-  } dat_msg_e;
-
-  typedef struct packed {
-    dat_msg_e msg;
-    txn_id_t  txn;
-    dword_t   beat;
-    moesi_e   state;
-    logic     err;
-    data_t    data;
-  } dat_flit_t;
-
-  // ACK channel, cache to home
-  typedef struct packed {
-    txn_id_t    txn;
-    line_addr_t line;
-  } ack_flit_t;
 
   // Pipeline op sources, in S0 priority order
   typedef enum logic [2:0] {

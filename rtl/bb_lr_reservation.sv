@@ -1,6 +1,7 @@
 // LR reservation register
 
 module bb_lr_reservation
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Load/store pipeline
 
 module bb_lsu
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
   import bb_lsu_pkg::*;
 #(

@@ -2,6 +2,7 @@
 
 package bb_lsu_pkg;
 
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   // One op as it moves from S0 to S1

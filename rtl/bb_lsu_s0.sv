@@ -1,6 +1,7 @@
 // Load/store pipeline S0 arbitration and way prediction
 
 module bb_lsu_s0
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
   import bb_lsu_pkg::*;
 #(

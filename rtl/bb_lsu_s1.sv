@@ -1,6 +1,7 @@
 // Load/store pipeline S1 lookup and decision
 
 module bb_lsu_s1
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
   import bb_lsu_pkg::*;
 #(

@@ -1,6 +1,7 @@
 // Load/store pipeline S2, AMO stage, write register and response register
 
 module bb_lsu_s2
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
   import bb_lsu_pkg::*;
 (

@@ -1,6 +1,7 @@
 // Bushbaby-L1D miss status holding register
 
 module bb_mshr_entry
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit       AMO_EN = 1'b1,

@@ -1,6 +1,7 @@
 // Bushbaby-L1D MSHR file
 
 module bb_mshr_file
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit AMO_EN = 1'b1

@@ -1,6 +1,7 @@
 // Bushbaby-L1D MSHR file assertions
 
 module bb_mshr_file_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

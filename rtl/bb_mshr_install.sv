@@ -1,6 +1,7 @@
 // Bushbaby-L1D line install sequencer
 
 module bb_mshr_install
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Power controller
 
 module bb_power_ctrl
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Power controller checker
 
 module bb_power_ctrl_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic                       clk_i,

@@ -1,6 +1,7 @@
 // Two-entry in-order replay queue
 
 module bb_replay_queue
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

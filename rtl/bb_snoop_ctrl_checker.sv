@@ -1,6 +1,7 @@
 // Snoop controller checker
 
 module bb_snoop_ctrl_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit SNOOP_FILTER_EN = 1'b1

@@ -1,6 +1,7 @@
 // Coalescing store buffer
 
 module bb_store_buffer
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input  logic                clk_i,

@@ -4,6 +4,7 @@
 /* verilator lint_off SYNCASYNCNET */
 
 module bb_store_buffer_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic                                     clk_i,

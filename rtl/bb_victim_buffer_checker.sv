@@ -3,6 +3,7 @@
 // The reset feeds both the flops and every disable iff, which Verilator reports as mixed use
 /* verilator lint_off SYNCASYNCNET */
 module bb_victim_buffer_checker
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Fabric port formal harness
 
 module bb_fabric_port_formal
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit LINK_DROPS = 1'b1

@@ -1,6 +1,7 @@
 // MSHR file formal harness
 
 module bb_mshr_file_formal
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

@@ -1,6 +1,7 @@
 // Replay queue formal harness
 
 module bb_replay_queue_formal
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic    clk_i,

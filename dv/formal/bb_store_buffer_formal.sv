@@ -1,6 +1,7 @@
 // Store buffer formal harness
 
 module bb_store_buffer_formal
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic                    clk_i,
@@ -41,6 +42,7 @@ module bb_store_buffer_formal
 endmodule
 
 module bb_store_buffer_formal_props
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic                                     clk_i,

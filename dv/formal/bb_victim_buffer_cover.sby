@@ -7,10 +7,11 @@ depth 30
 smtbmc yices
 
 [script]
-read_slang bb_l1d_pkg.sv bb_victim_buffer.sv bb_victim_buffer_formal.sv --top bb_victim_buffer_formal
+read_slang bb_fabric_pkg.sv bb_l1d_pkg.sv bb_victim_buffer.sv bb_victim_buffer_formal.sv --top bb_victim_buffer_formal
 prep -top bb_victim_buffer_formal
 
 [files]
+../../rtl/bb_fabric_pkg.sv
 ../../rtl/bb_l1d_pkg.sv
 ../../rtl/bb_victim_buffer.sv
 bb_victim_buffer_formal.sv

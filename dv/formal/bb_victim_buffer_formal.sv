@@ -1,6 +1,7 @@
 // Victim buffer formal harness
 
 module bb_victim_buffer_formal
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

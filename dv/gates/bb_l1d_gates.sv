@@ -3,6 +3,7 @@
 // The testbench instantiates bb_l1d with build options and typed ports, so this shell takes them
 // and passes the flat ports on to the netlist, which is renamed bb_l1d_netlist when it is prepared.
 module bb_l1d
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit AMO_EN = 1'b1,

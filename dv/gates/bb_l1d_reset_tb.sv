@@ -3,6 +3,7 @@
 `timescale 1ns / 1ps
 
 module bb_l1d_reset_tb;
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   localparam integer CONTROLS = 12;

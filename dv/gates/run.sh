@@ -66,7 +66,7 @@ echo "gates: smoke passed: $(grep -o '[0-9]* passed, 0 failed' "$build_dir/smoke
 # Build the reset check in Icarus with the PDK's cell models
 echo "gates: building the reset check in Icarus, log in $build_dir/reset_build.log"
 timeout 60m iverilog -g2012 -gno-specify -o "$build_dir/reset.vvp" -s bb_l1d_reset_tb \
-  rtl/bb_l1d_pkg.sv dv/gates/bb_l1d_reset_tb.sv dv/gates/sram_models.v \
+  rtl/bb_fabric_pkg.sv rtl/bb_l1d_pkg.sv dv/gates/bb_l1d_reset_tb.sv dv/gates/sram_models.v \
   "$stdcell/verilog/sg13g2_stdcell.v" "$stdcell/verilog/sg13g2_udp.v" "$netlist" \
   >"$build_dir/reset_build.log" 2>&1 \
   || { grep -v "sorry: ifnone" "$build_dir/reset_build.log" | tail -20; fail "Icarus build failed"; }

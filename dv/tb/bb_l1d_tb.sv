@@ -1,6 +1,7 @@
 // Bushbaby-L1D top-level testbench
 
 module bb_l1d_tb;
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
   import bb_l1d_tb_pkg::*;
   import bb_l1d_tb_tests_pkg::*;

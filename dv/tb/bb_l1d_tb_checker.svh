@@ -293,7 +293,7 @@ class coherence_checker;
                   data & mask, expected & mask, strb));
   endfunction
 
-  function void shadow_amo(bit [39:0] addr, bb_l1d_pkg::amo_fn_e fn, bit [63:0] operand,
+  function void shadow_amo(bit [39:0] addr, bb_fabric_pkg::amo_fn_e fn, bit [63:0] operand,
                            bit [7:0] strb, bit [63:0] returned, string what);
     bit [63:0] mask;
     bit [63:0] old_value;

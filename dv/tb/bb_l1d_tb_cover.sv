@@ -1,6 +1,7 @@
 // Test plan cover points
 
 module bb_l1d_tb_cover
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
   import bb_lsu_pkg::*;
 #(

@@ -1,6 +1,7 @@
 // Bushbaby-L1D testbench interface
 
 interface bb_l1d_tb_if
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
   input logic clk

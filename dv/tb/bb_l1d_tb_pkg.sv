@@ -1,6 +1,7 @@
 // Bushbaby-L1D testbench models
 
 package bb_l1d_tb_pkg;
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   `include "bb_l1d_tb_util.svh"

@@ -1,6 +1,7 @@
 // Port trace writer
 
 module bb_l1d_tb_port_trace
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 (
     input logic clk_i,

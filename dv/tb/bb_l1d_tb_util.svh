@@ -175,7 +175,7 @@ endclass
 
 // Reference AMO results, computed on the bytes the strobes select
 class amo_reference;
-  static function bit [63:0] apply(bb_l1d_pkg::amo_fn_e fn, bit [63:0] old_value,
+  static function bit [63:0] apply(bb_fabric_pkg::amo_fn_e fn, bit [63:0] old_value,
                                    bit [63:0] operand, bit [7:0] strb);
     bit [63:0] result;
     bit [31:0] old_word;
@@ -196,32 +196,32 @@ class amo_reference;
     return result;
   endfunction
 
-  static function bit [63:0] compute64(bb_l1d_pkg::amo_fn_e fn, bit [63:0] a, bit [63:0] b);
+  static function bit [63:0] compute64(bb_fabric_pkg::amo_fn_e fn, bit [63:0] a, bit [63:0] b);
     case (fn)
-      bb_l1d_pkg::AMO_SWAP: return b;
-      bb_l1d_pkg::AMO_ADD: return a + b;
-      bb_l1d_pkg::AMO_AND: return a & b;
-      bb_l1d_pkg::AMO_OR: return a | b;
-      bb_l1d_pkg::AMO_XOR: return a ^ b;
-      bb_l1d_pkg::AMO_MIN: return $signed(a) < $signed(b) ? a : b;
-      bb_l1d_pkg::AMO_MAX: return $signed(a) > $signed(b) ? a : b;
-      bb_l1d_pkg::AMO_MINU: return a < b ? a : b;
-      bb_l1d_pkg::AMO_MAXU: return a > b ? a : b;
+      bb_fabric_pkg::AMO_SWAP: return b;
+      bb_fabric_pkg::AMO_ADD: return a + b;
+      bb_fabric_pkg::AMO_AND: return a & b;
+      bb_fabric_pkg::AMO_OR: return a | b;
+      bb_fabric_pkg::AMO_XOR: return a ^ b;
+      bb_fabric_pkg::AMO_MIN: return $signed(a) < $signed(b) ? a : b;
+      bb_fabric_pkg::AMO_MAX: return $signed(a) > $signed(b) ? a : b;
+      bb_fabric_pkg::AMO_MINU: return a < b ? a : b;
+      bb_fabric_pkg::AMO_MAXU: return a > b ? a : b;
       default: return a;
     endcase
   endfunction
 
-  static function bit [31:0] compute32(bb_l1d_pkg::amo_fn_e fn, bit [31:0] a, bit [31:0] b);
+  static function bit [31:0] compute32(bb_fabric_pkg::amo_fn_e fn, bit [31:0] a, bit [31:0] b);
     case (fn)
-      bb_l1d_pkg::AMO_SWAP: return b;
-      bb_l1d_pkg::AMO_ADD: return a + b;
-      bb_l1d_pkg::AMO_AND: return a & b;
-      bb_l1d_pkg::AMO_OR: return a | b;
-      bb_l1d_pkg::AMO_XOR: return a ^ b;
-      bb_l1d_pkg::AMO_MIN: return $signed(a) < $signed(b) ? a : b;
-      bb_l1d_pkg::AMO_MAX: return $signed(a) > $signed(b) ? a : b;
-      bb_l1d_pkg::AMO_MINU: return a < b ? a : b;
-      bb_l1d_pkg::AMO_MAXU: return a > b ? a : b;
+      bb_fabric_pkg::AMO_SWAP: return b;
+      bb_fabric_pkg::AMO_ADD: return a + b;
+      bb_fabric_pkg::AMO_AND: return a & b;
+      bb_fabric_pkg::AMO_OR: return a | b;
+      bb_fabric_pkg::AMO_XOR: return a ^ b;
+      bb_fabric_pkg::AMO_MIN: return $signed(a) < $signed(b) ? a : b;
+      bb_fabric_pkg::AMO_MAX: return $signed(a) > $signed(b) ? a : b;
+      bb_fabric_pkg::AMO_MINU: return a < b ? a : b;
+      bb_fabric_pkg::AMO_MAXU: return a > b ? a : b;
       default: return a;
     endcase
   endfunction

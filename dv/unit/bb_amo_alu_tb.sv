@@ -2,6 +2,7 @@
 
 module bb_amo_alu_tb;
 
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   localparam int unsigned SEED = 32'h0a10_a100;

@@ -1,3 +1,4 @@
+rtl/bb_fabric_pkg.sv
 rtl/bb_l1d_pkg.sv
 rtl/bb_credit_counter.sv
 rtl/bb_fabric_port.sv

@@ -1,6 +1,7 @@
 // Fabric port unit testbench
 
 module bb_fabric_port_tb;
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   localparam int unsigned SEED = 32'h1d5e_ed01;

@@ -1,3 +1,4 @@
+rtl/bb_fabric_pkg.sv
 rtl/bb_l1d_pkg.sv
 rtl/bb_sram_dp.sv
 rtl/bb_mshr_entry.sv

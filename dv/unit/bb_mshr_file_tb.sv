@@ -4,6 +4,7 @@ module bb_mshr_file_tb #(
     parameter bit AMO_EN = 1'b1
 );
 
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   // Helpers take whole flits and accesses and read only some fields

@@ -4,6 +4,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module bb_snoop_ctrl_tb
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 #(
     parameter bit SNOOP_FILTER_EN = 1'b1,

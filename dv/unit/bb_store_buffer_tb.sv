@@ -2,6 +2,7 @@
 
 module bb_store_buffer_tb;
 
+  import bb_fabric_pkg::*;
   import bb_l1d_pkg::*;
 
   localparam int unsigned SEED = 32'h5b0f_1d17;
