@@ -766,7 +766,7 @@ Two limits apply:
 * Every streamed line evicts a clean line, and its EvictAck shares DAT with the Fill. Fill data can therefore take at most 8 of every 9 flits, about 89%.
 * A victim entry stays busy from its allocation until its EvictAck. With its 4 entries, the cache can evict at most 4 lines per eviction round trip. At 85% a line arrives every 9.4 cycles, so the round trip must be at most about 37 cycles.
 
-The round trip is the home's acknowledgement latency plus the cycles that the cache itself spends sending the EvictClean and freeing the entry. This is why the home must acknowledge every eviction within 24 cycles, as required under Home obligations in the *Bushbaby-L1D interface specification*. With an acknowledgement latency of 40 cycles, the link would be capped near 71%, and the ``streaming_bandwidth`` test reports the figure at both latencies.
+The round trip is the home's acknowledgement latency plus the cycles that the cache itself spends sending the EvictClean and freeing the entry. This is why the home should acknowledge every eviction within 24 cycles. A later acknowledgement is still correct and only lowers the streaming figure. With an acknowledgement latency of 40 cycles, the link would be capped near 71%, and the ``streaming_bandwidth`` test reports the figure at both latencies.
 
 The other resources have room at this rate. An MSHR is busy for the fill latency plus roughly 20 cycles of request, transfer, install and retirement, so 6 to 7 MSHRs are in use. Because merged loads are answered from the flits, fill buffer port B carries about the 8 install reads of each line.
 

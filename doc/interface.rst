@@ -58,7 +58,7 @@ Port                                 Dir    Type           Meaning
 ``l1d_pwr_down_ready_o``             out    logic          high while the block is detached after POWER_DOWN
 ==================================== ====== ============== ==================================================
 
-The packed types are defined in the package ``bb_l1d_pkg``. The first field listed below is the most significant.
+The core-port types are defined in the package ``bb_l1d_pkg`` and the fabric flit types in ``bb_fabric_pkg``, which the home node shares. The first field listed below is the most significant.
 
 Core port
 ---------
@@ -268,7 +268,7 @@ Home obligations
 The cache is correct only with a home that meets all of the following.
 
 * The home serializes requests per line address. After it sends a Fill or an UpgradeGrant for a line, it sends no snoop for that line to this cache until it has received the matching ACK.
-* It processes WriteBackDirty, EvictClean and Detach at once, without waiting on any transaction of any cache, even on an address that it holds for another cache's ACK. It acknowledges every WriteBackDirty and EvictClean with EvictAck within 24 cycles of its last flit, and never before that flit.
+* It processes WriteBackDirty, EvictClean and Detach at once, without waiting on any transaction of any cache, even on an address that it holds for another cache's ACK. It acknowledges every WriteBackDirty and EvictClean with EvictAck, never before its last flit. The cache is correct with any acknowledgement latency, but it sustains 85% of the fill link on a streaming load only when each EvictAck comes within 24 cycles of the last flit, because a victim entry is held until then.
 * It acknowledges and discards a WriteBackDirty or EvictClean from a cache that no longer holds the line, which happens after a snoop has hit the victim entry.
 * It answers an Upgrade from a cache that no longer holds the line with a Fill.
 * It grants S or E for ReadShared and E or M for ReadUnique, and M for UpgradeGrant.
