@@ -106,6 +106,21 @@ model:
 	  --output $(BUILD)/model/pipeline3s.c
 	cc -O2 -mcx16 -o $(BUILD)/model/pipeline3s $(BUILD)/model/pipeline3s.c -lpthread
 	ulimit -t 600 && time $(BUILD)/model/pipeline3s
+	@echo "model: home directory pipeline, two requests and one eviction"
+	rumur dv/model/bb_home_pipeline.m --threads 2 --deadlock-detection off \
+	  --output $(BUILD)/model/home_pipeline.c
+	cc -O2 -mcx16 -o $(BUILD)/model/home_pipeline $(BUILD)/model/home_pipeline.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model/home_pipeline
+	@echo "model: home directory pipeline, three requests and no eviction"
+	sed -e 's/^  REQUEST_OPS: 2;$$/  REQUEST_OPS: 3;/' -e 's/^  EVICT_OPS: 1;$$/  EVICT_OPS: 0;/' \
+	  -e '/cover true "eviction leaves the way reserved for a slot";/d' \
+	  dv/model/bb_home_pipeline.m > $(BUILD)/model/home_pipeline3.m
+	grep -q '^  REQUEST_OPS: 3;$$' $(BUILD)/model/home_pipeline3.m
+	grep -q '^  EVICT_OPS: 0;$$' $(BUILD)/model/home_pipeline3.m
+	rumur $(BUILD)/model/home_pipeline3.m --threads 2 --deadlock-detection off \
+	  --output $(BUILD)/model/home_pipeline3.c
+	cc -O2 -mcx16 -o $(BUILD)/model/home_pipeline3 $(BUILD)/model/home_pipeline3.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model/home_pipeline3
 
 # Protocol model at three addresses, which shows deadlocks across the victim buffer (about
 # eleven minutes on 8 cores, so it is kept out of make model)
