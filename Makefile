@@ -121,6 +121,11 @@ model:
 	  --output $(BUILD)/model/home_pipeline3.c
 	cc -O2 -mcx16 -o $(BUILD)/model/home_pipeline3 $(BUILD)/model/home_pipeline3.c -lpthread
 	ulimit -t 600 && time $(BUILD)/model/home_pipeline3
+	@echo "model: home node protocol model, two caches, two lines, one snoop filter way"
+	@mkdir -p $(BUILD)/model_home
+	rumur dv/model/bb_home_protocol.m --threads 4 --output $(BUILD)/model_home/home.c
+	cc -O2 -mcx16 -o $(BUILD)/model_home/home $(BUILD)/model_home/home.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model_home/home
 
 # Protocol model at three addresses, which shows deadlocks across the victim buffer (about
 # eleven minutes on 8 cores, so it is kept out of make model)
