@@ -40,6 +40,43 @@ module bb_sram_dp #(
         .B_DOUT(rd_data_o[half*HALF_W+:HALF_W])
       );
     end
+  end else if (DEPTH == 512 && WIDTH == HALF_W) begin : g_512x32
+    RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
+      .A_CLK      (clk_i),
+      .A_MEN      (wr_req_i),
+      .A_WEN      (wr_req_i),
+      .A_REN      (1'b0),
+      .A_ADDR     (wr_addr_i),
+      .A_DIN      (wr_data_i),
+      .A_DLY      (1'b1),
+      .A_DOUT     (),
+      .A_BM       ('1),
+      .A_BIST_CLK (1'b0),
+      .A_BIST_EN  (1'b0),
+      .A_BIST_MEN (1'b0),
+      .A_BIST_WEN (1'b0),
+      .A_BIST_REN (1'b0),
+      .A_BIST_ADDR('0),
+      .A_BIST_DIN ('0),
+      .A_BIST_BM  ('0),
+      .B_CLK      (clk_i),
+      .B_MEN      (rd_req_i),
+      .B_WEN      (1'b0),
+      .B_REN      (rd_req_i),
+      .B_ADDR     (rd_addr_i),
+      .B_DIN      ('0),
+      .B_DLY      (1'b1),
+      .B_DOUT     (rd_data_o),
+      .B_BM       ('0),
+      .B_BIST_CLK (1'b0),
+      .B_BIST_EN  (1'b0),
+      .B_BIST_MEN (1'b0),
+      .B_BIST_WEN (1'b0),
+      .B_BIST_REN (1'b0),
+      .B_BIST_ADDR('0),
+      .B_BIST_DIN ('0),
+      .B_BIST_BM  ('0)
+    );
   end else begin : g_unsupported
     $error("bb_sram_dp: no macro for this size");
   end
