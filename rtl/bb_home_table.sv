@@ -1,0 +1,638 @@
+// Bushbaby home request table
+
+module bb_home_table
+  import bb_fabric_pkg::*;
+  import bb_home_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Initialization and endpoint resets
+    input logic              dir_tbl_init_done_i,
+    input logic [CACHES-1:0] cport_reset_i,
+    input logic              io_reset_i,
+
+    // Request headers
+    input  logic     [CACHES-1:0] cport_tbl_req_valid_i,
+    input  req_hdr_t [CACHES-1:0] cport_tbl_req_i,
+    output logic     [CACHES-1:0] tbl_cport_req_credit_o,
+    input  logic                  io_tbl_req_valid_i,
+    input  req_hdr_t              io_tbl_req_i,
+    output logic                  tbl_io_req_credit_o,
+    input  logic                  io_tbl_stage_valid_i,
+
+    // ACKs
+    input logic      [CACHES-1:0] cport_tbl_ack_valid_i,
+    input ack_flit_t [CACHES-1:0] cport_tbl_ack_i,
+
+    // Queued evictions
+    input logic       [EVQ_ENTRIES-1:0] evict_pending_valid_i,
+    input line_addr_t [EVQ_ENTRIES-1:0] evict_pending_line_i,
+
+    // Admission
+    output logic        tbl_dir_lookup_valid_o,
+    output dir_lookup_t tbl_dir_lookup_o,
+    input  logic        dir_tbl_lookup_ready_i,
+    output logic        tbl_eng_admit_valid_o,
+    output admit_t      tbl_eng_admit_o,
+
+    // Slots
+    input  slot_mask_t eng_tbl_slot_done_i,
+    input  slot_mask_t eng_tbl_slot_ack_i,
+    input  slot_mask_t eng_tbl_slot_retry_i,
+    output logic       tbl_eng_ack_wait_ready_o,
+
+    // Events and errors
+    output table_events_t   tbl_regs_events_o,
+    output protocol_error_t tbl_regs_protocol_error_o
+);
+
+  localparam int unsigned CACHE_ENTRIES = CACHES * CACHE_TXNS;
+  localparam int unsigned CACHE_TXN_W = $clog2(CACHE_TXNS);
+  localparam int unsigned LOCK_QUERIES = 2;
+  localparam int unsigned QUERY_OLD = 0;
+  localparam int unsigned QUERY_NEW = 1;
+
+  typedef logic [TABLE_ENTRIES-1:0] entry_mask_t;
+  typedef logic [PORTS-1:0] port_mask_t;
+  typedef logic [CREDIT_W-1:0] credit_count_t;
+
+  // Operand of an atomic, kept for cache entries only
+  typedef struct packed {
+    amo_fn_e amo_fn;
+    strb_t   strb;
+    data_t   data;
+  } operand_t;
+
+  function automatic table_id_t entry_of(port_id_t port, io_txn_t txn);
+    table_id_t entry;
+    if (port == IO_PORT) begin
+      entry = table_id_t'(CACHE_ENTRIES) + table_id_t'(txn);
+    end else begin
+      entry = table_id_t'({port[CACHE_W-1:0], txn[CACHE_TXN_W-1:0]});
+    end
+    return entry;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic line_addr_t addr_line(paddr_t addr);
+    return addr[PADDR_W-1:OFFSET_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic alloc_kind(req_kind_e kind);
+    return kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE, KIND_UPGRADE};
+  endfunction
+
+  // Rotate priority to the entry after the last pick
+  function automatic table_id_t pick_entry(entry_mask_t request, table_id_t last);
+    entry_mask_t after;
+    table_id_t   pick;
+    after = request & ~((entry_mask_t'(2) << last) - entry_mask_t'(1));
+    if (after == '0) begin
+      after = request;
+    end
+    pick = '0;
+    for (int e = TABLE_ENTRIES - 1; e >= 0; e--) begin
+      if (after[e]) begin
+        pick = table_id_t'(e);
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic port_id_t pick_port(port_mask_t request, port_id_t last);
+    port_mask_t after;
+    port_id_t   pick;
+    after = request & ~((port_mask_t'(2) << last) - port_mask_t'(1));
+    if (after == '0) begin
+      after = request;
+    end
+    pick = '0;
+    for (int p = PORTS - 1; p >= 0; p--) begin
+      if (after[p]) begin
+        pick = port_id_t'(p);
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic slot_id_t lowest_slot(slot_mask_t mask);
+    slot_id_t slot;
+    slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (mask[s]) begin
+        slot = slot_id_t'(s);
+      end
+    end
+    return slot;
+  endfunction
+
+  // Port inputs
+  logic            [        PORTS-1:0] port_reset;
+  logic            [        PORTS-1:0] port_valid;
+  req_hdr_t        [        PORTS-1:0] port_hdr;
+  table_id_t       [        PORTS-1:0] port_entry;
+  logic            [        PORTS-1:0] arrive_ok;
+  logic            [        PORTS-1:0] arrive_error;
+
+  // Port FIFOs of parked transaction IDs
+  logic            [        PORTS-1:0] fifo_push;
+  logic            [        PORTS-1:0] fifo_pop;
+  logic            [        PORTS-1:0] fifo_any;
+  io_txn_t         [        PORTS-1:0] fifo_head;
+
+  // Entering header
+  port_mask_t                          enter_request;
+  port_id_t                            enter_last_q;
+  logic                                enter_valid;
+  port_id_t                            enter_port;
+  logic                                enter_bypass;
+  table_id_t                           enter_entry;
+  line_addr_t      [        PORTS-1:0] head_line;
+  req_kind_e       [        PORTS-1:0] head_kind;
+  line_addr_t                          enter_line;
+  req_kind_e                           enter_kind;
+  entry_mask_t                         enter_same_line;
+  logic                                enter_ready;
+
+  // Entries
+  entry_mask_t                         parked_q;
+  entry_mask_t                         valid_q;
+  entry_mask_t                         in_slot_q;
+  entry_mask_t                         lock_seen_q;
+  entry_mask_t     [TABLE_ENTRIES-1:0] dep_q;
+  req_kind_e       [TABLE_ENTRIES-1:0] kind_q;
+  paddr_t          [TABLE_ENTRIES-1:0] addr_q;
+  operand_t        [CACHE_ENTRIES-1:0] operand_q;
+  entry_mask_t                         entry_reset;
+  entry_mask_t                         entry_done;
+  entry_mask_t                         entry_retry;
+  entry_mask_t                         entry_lost;
+  entry_mask_t                         entry_free;
+  entry_mask_t                         enter_mask;
+  entry_mask_t                         admit_mask;
+  entry_mask_t                         push_mask;
+
+  // Candidates and admission
+  entry_mask_t                         candidate;
+  entry_mask_t                         eligible;
+  table_id_t                           old_pick;
+  table_id_t                           old_last_q;
+  logic                                old_any;
+  logic                                old_locked;
+  logic                                enter_locked;
+  logic                                can_admit;
+  logic                                admit;
+  logic                                admit_old;
+  logic                                admit_new;
+  table_id_t                           admit_entry;
+  port_id_t                            admit_port;
+  req_hdr_t                            admit_hdr;
+  slot_id_t                            admit_slot;
+  logic                                admit_valid_q;
+  admit_t                              admit_q;
+  logic                                alloc_q;
+  logic                                lock_set_old;
+  logic                                lock_set_new;
+  logic                                lock_release;
+  logic            [  EVQ_ENTRIES-1:0] evict_valid_q;
+  logic            [ LOCK_QUERIES-1:0] evict_hit;
+  line_addr_t      [ LOCK_QUERIES-1:0] query_line;
+  logic            [ LOCK_QUERIES-1:0] wait_hit;
+  logic                                wait_released;
+
+  // Slots
+  slot_mask_t                          busy_q;
+  table_id_t       [        SLOTS-1:0] slot_entry_q;
+  port_id_t        [        SLOTS-1:0] slot_port_q;
+  line_addr_t      [        SLOTS-1:0] slot_line_q;
+  slot_mask_t                          slot_orphan_q;
+  slot_mask_t                          slot_acked_q;
+  slot_mask_t                          slot_orphan;
+  slot_mask_t                          slot_ack_match;
+  slot_mask_t                          wait_alloc;
+  cache_id_t       [        SLOTS-1:0] wait_cache;
+  logic            [       CACHES-1:0] wait_ack_hit;
+  logic            [       CACHES-1:0] slot_ack_hit;
+
+  // Credits, events and errors
+  credit_count_t   [        PORTS-1:0] credit_q;
+  port_mask_t                          port_error;
+  table_events_t                       events_q;
+  protocol_error_t                     error_q;
+
+  // Gather the five ports
+  always_comb begin
+    for (int unsigned p = 0; p < CACHES; p++) begin
+      port_reset[p] = cport_reset_i[p];
+      port_valid[p] = cport_tbl_req_valid_i[p];
+      port_hdr[p]   = cport_tbl_req_i[p];
+    end
+    port_reset[IO_PORT] = io_reset_i;
+    port_valid[IO_PORT] = io_tbl_req_valid_i;
+    port_hdr[IO_PORT]   = io_tbl_req_i;
+  end
+
+  // Check each arriving header against its entry
+  for (genvar p = 0; p < PORTS; p++) begin : g_arrive
+    logic txn_ok;
+
+    assign port_entry[p] = entry_of(port_id_t'(p), port_hdr[p].txn);
+    if (p == IO_PORT) begin : g_io
+      assign txn_ok = 1'b1;
+    end else begin : g_cache
+      assign txn_ok = int'(port_hdr[p].txn) < CACHE_TXNS;
+    end
+    assign arrive_ok[p] = port_valid[p] && !port_reset[p] && txn_ok &&
+        !parked_q[port_entry[p]] && !valid_q[port_entry[p]];
+    assign arrive_error[p] = port_valid[p] && !port_reset[p] && !arrive_ok[p];
+  end
+
+  // Port FIFOs; an empty FIFO passes the arriving header straight on
+  for (genvar p = 0; p < PORTS; p++) begin : g_fifo
+    localparam int unsigned DEPTH = p == IO_PORT ? IO_FIFO_DEPTH : REQ_FIFO_DEPTH;
+    localparam int unsigned PTR_W = $clog2(DEPTH);
+
+    logic    [PTR_W-1:0] head_q;
+    logic    [PTR_W-1:0] tail_q;
+    logic    [  PTR_W:0] count_q;
+    io_txn_t [DEPTH-1:0] txn_q;
+
+    assign fifo_any[p] = count_q != '0;
+    assign fifo_head[p] = txn_q[head_q];
+    assign fifo_pop[p] = enter_valid && enter_port == port_id_t'(p) && fifo_any[p];
+    assign fifo_push[p] = arrive_ok[p] && !(enter_valid && enter_port == port_id_t'(p) &&
+                                            !fifo_any[p]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q  <= '0;
+        tail_q  <= '0;
+        count_q <= '0;
+      end else if (port_reset[p]) begin
+        head_q  <= '0;
+        tail_q  <= '0;
+        count_q <= '0;
+      end else begin
+        if (fifo_pop[p]) begin
+          head_q <= head_q + PTR_W'(1);
+        end
+        if (fifo_push[p]) begin
+          tail_q <= tail_q + PTR_W'(1);
+        end
+        count_q <= count_q + (PTR_W + 1)'(fifo_push[p]) - (PTR_W + 1)'(fifo_pop[p]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fifo_push[p]) begin
+        txn_q[tail_q] <= port_hdr[p].txn;
+      end
+    end
+
+    // Line and kind of the header that would enter from this port
+    always_comb begin
+      head_line[p] = addr_line(port_hdr[p].addr);
+      head_kind[p] = port_hdr[p].kind;
+      if (fifo_any[p]) begin
+        head_line[p] = addr_line(addr_q[entry_of(port_id_t'(p), fifo_head[p])]);
+        head_kind[p] = kind_q[entry_of(port_id_t'(p), fifo_head[p])];
+      end
+    end
+  end
+
+  // Pick the port whose header enters its entry this cycle
+  assign enter_request = (fifo_any | arrive_ok) & ~port_reset;
+  assign enter_valid = enter_request != '0;
+  assign enter_port = pick_port(enter_request, enter_last_q);
+  assign enter_bypass = !fifo_any[enter_port];
+  assign enter_entry = entry_of(
+      enter_port, enter_bypass ? port_hdr[enter_port].txn : fifo_head[enter_port]
+  );
+  assign enter_line = head_line[enter_port];
+  assign enter_kind = head_kind[enter_port];
+
+  // Record the older entries of the same line
+  // An entry that finishes this cycle still blocks the new header for one cycle, because the
+  // ACK wait it may open is visible to the lock check only from the next cycle.
+  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_same_line
+    assign enter_same_line[e] = valid_q[e] && addr_line(addr_q[e]) == enter_line;
+  end
+
+  assign enter_ready = enter_same_line == '0 &&
+      (enter_kind != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i);
+
+  // Locks held by queued evictions
+  assign query_line[QUERY_OLD] = addr_line(addr_q[old_pick]);
+  assign query_line[QUERY_NEW] = enter_line;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LOCK_QUERIES; i++) begin
+      evict_hit[i] = 1'b0;
+      for (int unsigned k = 0; k < EVQ_ENTRIES; k++) begin
+        if (evict_pending_valid_i[k] && evict_pending_line_i[k] == query_line[i]) begin
+          evict_hit[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign old_locked   = evict_hit[QUERY_OLD] || wait_hit[QUERY_OLD];
+  assign enter_locked = evict_hit[QUERY_NEW] || wait_hit[QUERY_NEW];
+
+  // Candidates: no older entry of the line, not in a slot, not known to be locked
+  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_candidate
+    port_id_t port;
+
+    if (e < CACHE_ENTRIES) begin : g_cache
+      assign port = port_id_t'(e / CACHE_TXNS);
+    end else begin : g_io
+      assign port = IO_PORT;
+    end
+    assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !port_reset[port] &&
+        (kind_q[e] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i);
+    assign entry_reset[e] = port_reset[port];
+  end
+
+  assign eligible = candidate & ~lock_seen_q;
+  assign old_any = eligible != '0;
+  assign old_pick = pick_entry(eligible, old_last_q);
+
+  // Admit one request: an older candidate first, else the header entering now
+  assign can_admit = dir_tbl_init_done_i && dir_tbl_lookup_ready_i && busy_q != '1;
+  assign admit_old = can_admit && old_any && !old_locked;
+  assign admit_new = can_admit && !old_any && enter_valid && enter_ready && !enter_locked;
+  assign admit = admit_old || admit_new;
+  assign lock_set_old = can_admit && old_any && old_locked;
+  assign lock_set_new = enter_valid && enter_locked;
+  assign admit_slot = lowest_slot(~busy_q);
+  assign admit_entry = old_any ? old_pick : enter_entry;
+  assign admit_port = admit_entry >= table_id_t'(CACHE_ENTRIES) ? IO_PORT :
+      port_id_t'(admit_entry[CACHE_TXN_W+:CACHE_W]);
+
+  always_comb begin
+    admit_hdr.kind = kind_q[admit_entry];
+    admit_hdr.addr = addr_q[admit_entry];
+    admit_hdr.txn = admit_entry >= table_id_t'(CACHE_ENTRIES) ?
+        io_txn_t'(admit_entry - table_id_t'(CACHE_ENTRIES)) :
+        io_txn_t'(admit_entry[CACHE_TXN_W-1:0]);
+    admit_hdr.amo_fn = AMO_SWAP;
+    admit_hdr.strb = '0;
+    admit_hdr.data = '0;
+    if (admit_entry < table_id_t'(CACHE_ENTRIES)) begin
+      admit_hdr.amo_fn = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].amo_fn;
+      admit_hdr.strb   = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].strb;
+      admit_hdr.data   = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].data;
+    end
+    if (!old_any && enter_bypass) begin
+      admit_hdr = port_hdr[enter_port];
+      if (enter_port == IO_PORT) begin
+        admit_hdr.amo_fn = AMO_SWAP;
+        admit_hdr.strb   = '0;
+        admit_hdr.data   = '0;
+      end
+    end
+  end
+
+  // Admission register, read by the engine and the directory
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_valid_q <= 1'b0;
+      old_last_q    <= '0;
+      enter_last_q  <= '0;
+    end else begin
+      admit_valid_q <= admit;
+      if (can_admit && old_any) begin
+        old_last_q <= old_pick;
+      end
+      if (enter_valid) begin
+        enter_last_q <= enter_port;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      admit_q.slot   <= admit_slot;
+      admit_q.entry  <= admit_entry;
+      admit_q.port   <= admit_port;
+      admit_q.txn    <= admit_hdr.txn;
+      admit_q.kind   <= admit_hdr.kind;
+      admit_q.addr   <= admit_hdr.addr;
+      admit_q.amo_fn <= admit_hdr.amo_fn;
+      admit_q.strb   <= admit_hdr.strb;
+      admit_q.data   <= admit_hdr.data;
+      alloc_q        <= alloc_kind(admit_hdr.kind);
+    end
+  end
+
+  assign tbl_eng_admit_valid_o = admit_valid_q;
+  assign tbl_eng_admit_o = admit_q;
+  assign tbl_dir_lookup_valid_o = admit_valid_q;
+  assign tbl_dir_lookup_o.slot = admit_q.slot;
+  assign tbl_dir_lookup_o.line = addr_line(admit_q.addr);
+  assign tbl_dir_lookup_o.port = admit_q.port;
+  assign tbl_dir_lookup_o.kind = admit_q.kind;
+  assign tbl_dir_lookup_o.alloc = alloc_q;
+
+  // Slots finishing, retried, or left behind by an endpoint reset
+  always_comb begin
+    entry_done  = '0;
+    entry_retry = '0;
+    entry_lost  = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_orphan[s] = slot_orphan_q[s] || port_reset[slot_port_q[s]];
+      if (busy_q[s] && eng_tbl_slot_done_i[s]) begin
+        entry_done[slot_entry_q[s]] = 1'b1;
+      end
+      if (busy_q[s] && eng_tbl_slot_retry_i[s]) begin
+        entry_retry[slot_entry_q[s]] = 1'b1;
+        entry_lost[slot_entry_q[s]]  = slot_orphan[s];
+      end
+    end
+  end
+
+  // A retried request of a reset port leaves the table with its slot
+  assign entry_free = entry_done | entry_lost | (entry_reset & (valid_q | parked_q) & ~in_slot_q);
+
+  // Entry state
+  always_comb begin
+    enter_mask = '0;
+    admit_mask = '0;
+    push_mask = '0;
+    enter_mask[enter_entry] = enter_valid;
+    admit_mask[admit_entry] = admit;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (fifo_push[p]) begin
+        push_mask[port_entry[p]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q  <= '0;
+      valid_q   <= '0;
+      in_slot_q <= '0;
+      dep_q     <= '0;
+    end else begin
+      parked_q  <= (parked_q & ~entry_free & ~enter_mask) | push_mask;
+      valid_q   <= (valid_q & ~entry_free) | enter_mask;
+      in_slot_q <= (in_slot_q & ~entry_done & ~entry_retry) | admit_mask;
+      for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+        dep_q[e] <= (enter_mask[e] ? enter_same_line : dep_q[e]) & ~entry_free;
+      end
+    end
+  end
+
+  // Try known-locked candidates again when a lock goes or nothing else is left
+  assign lock_release = wait_released || (evict_valid_q & ~evict_pending_valid_i) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_seen_q   <= '0;
+      evict_valid_q <= '0;
+    end else begin
+      evict_valid_q <= evict_pending_valid_i;
+      if (lock_release || (candidate != '0 && eligible == '0)) begin
+        lock_seen_q <= '0;
+      end else begin
+        lock_seen_q <= (lock_seen_q & ~entry_free) |
+            (lock_set_old ? entry_mask_t'(1) << old_pick : '0) |
+            (lock_set_new ? entry_mask_t'(1) << enter_entry : '0);
+      end
+    end
+  end
+
+  // Payload, written as the header arrives
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (arrive_ok[p]) begin
+        kind_q[port_entry[p]] <= port_hdr[p].kind;
+        addr_q[port_entry[p]] <= port_hdr[p].addr;
+      end
+    end
+    for (int unsigned p = 0; p < CACHES; p++) begin
+      if (arrive_ok[p]) begin
+        operand_q[port_entry[p][CACHE_TXN_W+CACHE_W-1:0]].amo_fn <= port_hdr[p].amo_fn;
+        operand_q[port_entry[p][CACHE_TXN_W+CACHE_W-1:0]].strb   <= port_hdr[p].strb;
+        operand_q[port_entry[p][CACHE_TXN_W+CACHE_W-1:0]].data   <= port_hdr[p].data;
+      end
+    end
+  end
+
+  // Slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= '0;
+      slot_orphan_q <= '0;
+      slot_acked_q  <= '0;
+    end else begin
+      busy_q        <= (busy_q & ~eng_tbl_slot_done_i & ~eng_tbl_slot_retry_i) |
+          (admit ? slot_mask_t'(1) << admit_slot : '0);
+      slot_orphan_q <= busy_q & slot_orphan;
+      slot_acked_q <= busy_q & (slot_acked_q | slot_ack_match);
+      if (admit) begin
+        slot_orphan_q[admit_slot] <= 1'b0;
+        slot_acked_q[admit_slot]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      slot_entry_q[admit_slot] <= admit_entry;
+      slot_port_q[admit_slot]  <= admit_port;
+      slot_line_q[admit_slot]  <= addr_line(admit_hdr.addr);
+    end
+  end
+
+  // An ACK can overtake the end of its slot; the slot then needs no ACK wait
+  always_comb begin
+    slot_ack_hit = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      cache_id_t cache;
+      cache = slot_port_q[s][CACHE_W-1:0];
+      slot_ack_match[s] = busy_q[s] && !slot_orphan[s] && slot_port_q[s] != IO_PORT &&
+          cport_tbl_ack_valid_i[cache] && !wait_ack_hit[cache] &&
+          cport_tbl_ack_i[cache].line == slot_line_q[s];
+      wait_cache[s] = cache;
+      wait_alloc[s] = busy_q[s] && eng_tbl_slot_done_i[s] && eng_tbl_slot_ack_i[s] &&
+          !slot_orphan[s] && slot_port_q[s] != IO_PORT && !slot_acked_q[s] && !slot_ack_match[s];
+      if (slot_ack_match[s]) begin
+        slot_ack_hit[cache] = 1'b1;
+      end
+    end
+  end
+
+  bb_home_ack_wait #(
+      .QUERIES(LOCK_QUERIES)
+  ) u_ack_wait (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cport_reset_i(cport_reset_i),
+      .alloc_valid_i(wait_alloc),
+      .alloc_cache_i(wait_cache),
+      .alloc_line_i (slot_line_q),
+      .ready_o      (tbl_eng_ack_wait_ready_o),
+      .ack_valid_i  (cport_tbl_ack_valid_i),
+      .ack_i        (cport_tbl_ack_i),
+      .ack_hit_o    (wait_ack_hit),
+      .query_line_i (query_line),
+      .query_hit_o  (wait_hit),
+      .released_o   (wait_released)
+  );
+
+  // Credits, one pulse per cycle per port
+  for (genvar p = 0; p < PORTS; p++) begin : g_credit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[p] <= '0;
+      end else if (port_reset[p]) begin
+        credit_q[p] <= '0;
+      end else begin
+        credit_q[p] <= credit_q[p] + credit_count_t'(enter_valid && enter_port == port_id_t'(p)) +
+            credit_count_t'(arrive_error[p]) - credit_count_t'(credit_q[p] != '0);
+      end
+    end
+
+    if (p == IO_PORT) begin : g_io
+      assign tbl_io_req_credit_o = credit_q[p] != '0;
+    end else begin : g_cache
+      assign tbl_cport_req_credit_o[p] = credit_q[p] != '0;
+    end
+  end
+
+  // Protocol errors, the lowest port reported
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      port_error[p] = arrive_error[p];
+    end
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      port_error[c] = port_error[c] ||
+          (cport_tbl_ack_valid_i[c] && !wait_ack_hit[c] && !slot_ack_hit[c]);
+    end
+  end
+
+  // Count requests as they enter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+      error_q  <= '0;
+    end else begin
+      events_q.read_shared  <= enter_valid && enter_kind == KIND_READ_SHARED;
+      events_q.read_unique  <= enter_valid && enter_kind == KIND_READ_UNIQUE;
+      events_q.upgrade      <= enter_valid && enter_kind == KIND_UPGRADE;
+      events_q.atomic       <= enter_valid && enter_kind == KIND_ATOMIC;
+      events_q.read_once    <= enter_valid && enter_kind == KIND_READ_ONCE;
+      events_q.write_unique <= enter_valid && enter_kind == KIND_WRITE_UNIQUE;
+      error_q.valid         <= port_error != '0;
+      error_q.port          <= pick_port(port_error, IO_PORT);
+    end
+  end
+
+  assign tbl_regs_events_o = events_q;
+  assign tbl_regs_protocol_error_o = error_q;
+
+endmodule

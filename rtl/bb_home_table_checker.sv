@@ -1,0 +1,213 @@
+// Bushbaby home request table assertions
+
+module bb_home_table_checker
+  import bb_fabric_pkg::*;
+  import bb_home_pkg::*;
+(
+    input logic clk_i,
+    // The checker samples the asynchronous reset synchronously to disable its assertions
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Admission
+    input logic       dir_tbl_init_done_i,
+    input logic       dir_tbl_lookup_ready_i,
+    input logic       admit,
+    input logic       admit_new,
+    input table_id_t  admit_entry,
+    input slot_id_t   admit_slot,
+    input line_addr_t admit_line,
+
+    // Entries
+    input logic      [TABLE_ENTRIES-1:0] valid_q,
+    input logic      [TABLE_ENTRIES-1:0] in_slot_q,
+    input logic      [TABLE_ENTRIES-1:0] entry_free,
+    input paddr_t    [TABLE_ENTRIES-1:0] addr_q,
+    input logic                          enter_valid,
+    input table_id_t                     enter_entry,
+
+    // Slots and locks
+    input slot_mask_t                   busy_q,
+    input slot_mask_t                   wait_alloc,
+    input logic       [  ACK_WAITS-1:0] wait_valid_q,
+    input line_addr_t [  ACK_WAITS-1:0] wait_line_q,
+    input cache_id_t  [  ACK_WAITS-1:0] wait_cache_q,
+    input logic       [EVQ_ENTRIES-1:0] evict_pending_valid_i,
+    input line_addr_t [EVQ_ENTRIES-1:0] evict_pending_line_i,
+
+    // Port FIFOs
+    input logic [PORTS-1:0] port_reset,
+    input logic [PORTS-1:0] fifo_push,
+    input logic [PORTS-1:0] fifo_pop
+);
+
+  localparam int unsigned AGE_W = 32;
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  age_t                            enter_count_q;
+  age_t        [TABLE_ENTRIES-1:0] age_q;
+  int unsigned                     fifo_count_q    [PORTS];
+  age_t                            admit_age;
+  logic                            older_same_line;
+  logic                            busy_same_line;
+  logic                            locked_line;
+  int unsigned                     wait_free;
+  logic                            wait_duplicate;
+
+  assign admit_age = admit_new ? enter_count_q : age_q[admit_entry];
+
+  // Number the headers in the order they enter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enter_count_q <= '0;
+    end else if (enter_valid) begin
+      enter_count_q <= enter_count_q + age_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enter_valid) begin
+      age_q[enter_entry] <= enter_count_q;
+    end
+  end
+
+  // Follow the FIFO fill of every port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        fifo_count_q[p] <= 0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (port_reset[p]) begin
+          fifo_count_q[p] <= 0;
+        end else begin
+          fifo_count_q[p] <= fifo_count_q[p] + 32'(fifo_push[p]) - 32'(fifo_pop[p]);
+        end
+      end
+    end
+  end
+
+  // Compare the admitted line with every entry and lock
+  always_comb begin
+    older_same_line = 1'b0;
+    busy_same_line  = 1'b0;
+    locked_line     = 1'b0;
+    wait_free       = 0;
+    for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+      if (table_id_t'(e) != admit_entry && valid_q[e] &&
+          addr_q[e][PADDR_W-1:OFFSET_W] == admit_line) begin
+        if (!entry_free[e] && age_q[e] < admit_age) begin
+          older_same_line = 1'b1;
+        end
+        if (in_slot_q[e]) begin
+          busy_same_line = 1'b1;
+        end
+      end
+    end
+    for (int unsigned k = 0; k < ACK_WAITS; k++) begin
+      if (wait_valid_q[k] && wait_line_q[k] == admit_line) begin
+        locked_line = 1'b1;
+      end
+      if (!wait_valid_q[k]) begin
+        wait_free++;
+      end
+    end
+    for (int unsigned k = 0; k < EVQ_ENTRIES; k++) begin
+      if (evict_pending_valid_i[k] && evict_pending_line_i[k] == admit_line) begin
+        locked_line = 1'b1;
+      end
+    end
+  end
+
+  // Look for two ACK waits of one cache and line
+  always_comb begin
+    wait_duplicate = 1'b0;
+    for (int unsigned k = 0; k < ACK_WAITS; k++) begin
+      for (int unsigned j = k + 1; j < ACK_WAITS; j++) begin
+        if (wait_valid_q[k] && wait_valid_q[j] && (wait_cache_q[k] == wait_cache_q[j])
+            && (wait_line_q[k] == wait_line_q[j])) begin
+          wait_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Admission
+  a_admit_after_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit |-> dir_tbl_init_done_i && dir_tbl_lookup_ready_i);
+
+  a_admit_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !busy_q[admit_slot]);
+
+  a_admit_one_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !busy_same_line);
+
+  a_admit_oldest_of_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !older_same_line);
+
+  a_admit_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !locked_line);
+
+  a_admit_entry_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit |-> !in_slot_q[admit_entry] && (valid_q[admit_entry] || admit_new));
+
+  // Slots and the ACK-wait table
+  a_slot_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      busy_q
+  ) == $countones(
+      in_slot_q
+  ));
+
+  a_ack_wait_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wait_duplicate);
+
+  a_ack_wait_capacity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(wait_alloc) <= wait_free);
+
+  // Port FIFOs
+  for (genvar p = 0; p < PORTS; p++) begin : g_fifo
+    localparam int unsigned DEPTH = p == int'(IO_PORT) ? IO_FIFO_DEPTH : REQ_FIFO_DEPTH;
+
+    a_fifo_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fifo_push[p] && !fifo_pop[p] |-> fifo_count_q[p] < DEPTH);
+
+    a_fifo_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop[p] |-> fifo_count_q[p] != 0);
+  end
+
+endmodule
+
+bind bb_home_table bb_home_table_checker u_checker (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .dir_tbl_init_done_i   (dir_tbl_init_done_i),
+    .dir_tbl_lookup_ready_i(dir_tbl_lookup_ready_i),
+    .admit                 (admit),
+    .admit_new             (admit_new),
+    .admit_entry           (admit_entry),
+    .admit_slot            (admit_slot),
+    .admit_line            (admit_hdr.addr[PADDR_W-1:OFFSET_W]),
+    .valid_q               (valid_q),
+    .in_slot_q             (in_slot_q),
+    .entry_free            (entry_free),
+    .addr_q                (addr_q),
+    .enter_valid           (enter_valid),
+    .enter_entry           (enter_entry),
+    .busy_q                (busy_q),
+    .wait_alloc            (wait_alloc),
+    .wait_valid_q          (u_ack_wait.valid_q),
+    .wait_line_q           (u_ack_wait.line_q),
+    .wait_cache_q          (u_ack_wait.cache_q),
+    .evict_pending_valid_i (evict_pending_valid_i),
+    .evict_pending_line_i  (evict_pending_line_i),
+    .port_reset            (port_reset),
+    .fifo_push             (fifo_push),
+    .fifo_pop              (fifo_pop)
+);
