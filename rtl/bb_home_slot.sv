@@ -1,0 +1,793 @@
+// Bushbaby home transaction slot
+
+module bb_home_slot
+  import bb_fabric_pkg::*;
+  import bb_home_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Admission and lookup
+    input  logic                         admit_valid_i,
+    // The table entry and the byte offset are not needed once the request sits in a slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  admit_t                       admit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  data_t           [DWORDS-1:0] io_stage_data_i,
+    input  strb_t           [DWORDS-1:0] io_stage_strb_i,
+    input  logic                         lookup_valid_i,
+    input  dir_lookup_rsp_t              lookup_i,
+    output logic                         retry_o,
+    output logic                         no_snoop_o,
+
+    // Identity
+    output logic       busy_o,
+    output line_addr_t line_o,
+    output cache_id_t  cache_o,
+    output snp_msg_e   snp_msg_o,
+    input  logic       evict_match_i,
+
+    // Snoops
+    output cache_mask_t              snp_req_o,
+    input  logic        [CACHES-1:0] srsp_valid_i,
+    input  srsp_flit_t  [CACHES-1:0] srsp_i,
+    input  logic        [CACHES-1:0] srsp_kill_i,
+
+    // Memory
+    output logic                    read_valid_o,
+    input  logic                    rdata_valid_i,
+    input  mem_rdata_t              rdata_i,
+    output logic                    write_req_o,
+    input  logic                    write_grant_i,
+    input  logic                    write_done_i,
+    output data_t      [DWORDS-1:0] line_data_o,
+
+    // Directory delta
+    output logic       delta_req_o,
+    output dir_delta_t delta_o,
+    input  logic       delta_grant_i,
+    input  logic       delta_done_i,
+
+    // Atomic ALU
+    output logic    amo_req_o,
+    output amo_fn_e amo_fn_o,
+    output strb_t   amo_strb_o,
+    output data_t   amo_old_o,
+    output data_t   amo_operand_o,
+    input  logic    amo_grant_i,
+    input  data_t   amo_new_i,
+
+    // Cache answers
+    output logic      dat_req_o,
+    output dat_flit_t dat_o,
+    input  logic      dat_grant_i,
+    input  logic      dat_drop_i,
+    output logic      fwd_valid_o,
+    output dat_flit_t fwd_o,
+    input  logic      fwd_taken_i,
+
+    // I/O answers
+    output logic         io_req_o,
+    output io_rsp_flit_t io_rsp_o,
+    input  logic         io_grant_i,
+    input  logic         io_drop_i,
+
+    // Completion
+    input  logic tbl_ack_wait_ready_i,
+    output logic done_o,
+    output logic ack_o,
+    output logic cache_to_cache_o,
+    output logic line_lost_o,
+
+    // Status for the checker
+    output cache_mask_t snoop_wait_o
+);
+
+  typedef enum logic [1:0] {
+    PH_IDLE   = 2'd0,
+    PH_LOOKUP = 2'd1,
+    PH_RUN    = 2'd2
+  } phase_e;
+
+  typedef enum logic [2:0] {
+    ANS_FILL      = 3'd0,
+    ANS_GRANT     = 3'd1,
+    ANS_ATOMIC    = 3'd2,
+    ANS_READ_DATA = 3'd3,
+    ANS_COMP      = 3'd4
+  } answer_e;
+
+  typedef logic [DWORDS-1:0] beat_mask_t;
+
+  phase_e                   phase_q;
+  phase_e                   phase_d;
+  logic                     retry_q;
+  logic                     retry_d;
+
+  // Request, with its kind decoded at admission
+  req_kind_e                kind_q;
+  cache_id_t                cache_q;
+  txn_id_t                  txn_q;
+  line_addr_t               line_q;
+  dword_t                   dword_q;
+  amo_fn_e                  amo_fn_q;
+  strb_t                    strb_q;
+  data_t                    data_q;
+  cache_mask_t              requester_q;
+  logic                     invalidate_q;
+  logic                     full_strb_q;
+
+  // Plan and progress
+  answer_e                  answer_q;
+  answer_e                  answer_d;
+  moesi_e                   state_q;
+  moesi_e                   state_d;
+  cache_mask_t              snoop_wait_q;
+  cache_mask_t              snoop_wait_d;
+  cache_mask_t              answer_wait_q;
+  cache_mask_t              answer_wait_d;
+  logic                     owner_wait_q;
+  logic                     owner_wait_d;
+  cache_id_t                owner_q;
+  cache_id_t                owner_d;
+  cache_mask_t              rest_q;
+  cache_mask_t              rest_d;
+  logic                     snoop_data_q;
+  logic                     snoop_data_d;
+  logic                     read_req_q;
+  logic                     read_req_d;
+  logic                     read_wait_q;
+  logic                     read_wait_d;
+  logic                     read_seen_q;
+  logic                     read_seen_d;
+  logic                     err_q;
+  logic                     err_d;
+  logic                     write_plan_q;
+  logic                     write_plan_d;
+  logic                     write_pushed_q;
+  logic                     write_pushed_d;
+  logic                     write_wait_q;
+  logic                     write_wait_d;
+  logic                     delta_req_q;
+  logic                     delta_req_d;
+  logic                     delta_base_q;
+  logic                     delta_base_d;
+  logic        [       1:0] delta_count_q;
+  logic        [       1:0] delta_count_d;
+  cache_mask_t              remove_q;
+  cache_mask_t              remove_d;
+  cache_mask_t              add_q;
+  cache_mask_t              add_d;
+  owner_op_e                owner_op_q;
+  owner_op_e                owner_op_d;
+  logic                     amo_done_q;
+  logic                     amo_done_d;
+  logic                     dropped_q;
+  logic                     dropped_d;
+  beat_mask_t               valid_q;
+  beat_mask_t               valid_d;
+  beat_mask_t               sent_q;
+  beat_mask_t               sent_d;
+
+  // Line buffer
+  data_t       [DWORDS-1:0] buffer_q;
+  strb_t       [DWORDS-1:0] written_q;
+
+  logic                     lookup_take;
+  logic                     lookup_read;
+  cache_mask_t              lookup_targets;
+  cache_mask_t              presence;
+  cache_mask_t              owner_mask;
+  cache_mask_t              others;
+  logic                     recorded;
+  logic                     owner_other;
+  logic                     snoops_done;
+  logic                     tail_clear;
+  logic                     last_flit;
+  logic                     owner_flit;
+  srsp_flit_t               owner_rsp;
+  logic                     owner_data;
+  logic                     owner_kill;
+  logic                     take_snoop_data;
+  logic                     data_beat_valid;
+  dword_t                   data_beat;
+  data_t                    data_value;
+  strb_t                    data_enable;
+  logic                     gather_done;
+  logic                     write_need;
+  logic                     fill_open;
+  beat_mask_t               fill_ready;
+  dword_t                   fill_beat;
+  dword_t                   next_beat;
+  logic                     answer_ack;
+  logic                     answer_taken;
+  logic                     fwd_err;
+  logic                     first_error;
+  logic                     lost;
+  logic                     done;
+
+  assign lookup_take = lookup_valid_i && (phase_q == PH_LOOKUP);
+  assign snoops_done = snoop_wait_q == '0;
+
+  // Decode the lookup
+  assign presence    = lookup_i.state.presence;
+  assign owner_mask  = lookup_i.state.owned ? cache_mask_t'(1) << lookup_i.state.owner : '0;
+  assign recorded    = |(presence & requester_q);
+  assign others      = presence & ~requester_q;
+  assign owner_other = |(owner_mask & ~requester_q);
+
+  // Choose the snoop targets and the first memory read
+  always_comb begin
+    lookup_targets = (presence | owner_mask) & ~requester_q;
+    lookup_read    = 1'b0;
+    case (kind_q)
+      KIND_READ_SHARED: begin
+        lookup_targets = owner_mask & ~requester_q;
+        lookup_read    = !owner_other;
+      end
+      KIND_READ_ONCE: begin
+        lookup_targets = owner_mask;
+        lookup_read    = !lookup_i.state.owned;
+      end
+      KIND_READ_UNIQUE: lookup_read = !owner_other;
+      KIND_UPGRADE: lookup_read = !recorded && !owner_other;
+      KIND_ATOMIC: lookup_read = !lookup_i.state.owned;
+      KIND_WRITE_UNIQUE: lookup_read = !lookup_i.state.owned && !full_strb_q;
+      default: lookup_read = 1'b0;
+    endcase
+    if (lookup_i.full) begin
+      lookup_targets = '0;
+      lookup_read    = 1'b0;
+    end
+  end
+
+  // Split the responses of this slot's snoops
+  assign owner_flit = srsp_valid_i[owner_q];
+  assign owner_rsp = srsp_i[owner_q];
+  assign owner_data = (owner_rsp.msg == SRSP_INVALID_DATA) || (owner_rsp.msg == SRSP_OWNED_DATA);
+  assign owner_kill = srsp_kill_i[owner_q];
+
+  // A response cut by an endpoint reset after its first data flit has lost the line
+  assign lost = owner_flit && owner_kill && !owner_wait_q && snoop_data_q && snoop_wait_q[owner_q];
+
+  assign take_snoop_data = owner_flit && owner_data && !owner_kill && (snoop_data_q || owner_wait_q);
+
+  // Data gathering and answer readiness
+  assign gather_done = snoops_done && !owner_wait_q && !read_req_q && !read_wait_q &&
+                       ((&valid_q) || ((answer_q == ANS_COMP) && full_strb_q));
+  assign write_need = write_plan_q && !write_pushed_q && gather_done && !err_q &&
+                      ((answer_q != ANS_ATOMIC) || amo_done_q);
+  assign fill_open = snoops_done && !owner_wait_q && delta_base_q;
+
+  // Hold the last answer flit until the memory write and the deltas are through. The requester
+  // may reuse its transaction ID once the answer is in, and the table frees the ID only when the
+  // slot ends.
+  assign tail_clear = !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
+                      !delta_req_q && (delta_count_q == '0);
+  assign last_flit = $onehot(~sent_q);
+  assign fill_ready = valid_q & ~sent_q;
+
+  // Pick the lowest beat ready to send and the next beat in order
+  always_comb begin
+    fill_beat = '0;
+    next_beat = '0;
+    for (int unsigned b = DWORDS; b > 0; b--) begin
+      if (fill_ready[b-1]) begin
+        fill_beat = dword_t'(b - 1);
+      end
+      if (!sent_q[b-1]) begin
+        next_beat = dword_t'(b - 1);
+      end
+    end
+  end
+
+  // Choose the buffer write of this cycle
+  always_comb begin
+    data_beat_valid = 1'b0;
+    data_beat       = rdata_i.beat;
+    data_value      = rdata_i.data;
+    data_enable     = '1;
+    if (rdata_valid_i) begin
+      data_beat_valid = 1'b1;
+    end else if (take_snoop_data) begin
+      data_beat_valid = 1'b1;
+      data_beat       = owner_rsp.beat;
+      data_value      = owner_rsp.data;
+    end else if (amo_grant_i) begin
+      data_beat_valid = 1'b1;
+      data_beat       = dword_q;
+      data_value      = amo_new_i;
+    end
+    if (kind_q == KIND_WRITE_UNIQUE) begin
+      data_enable = ~written_q[data_beat];
+    end
+  end
+
+  // A Fill takes the error of its first R beat, so streamed flits agree
+  assign first_error  = rdata_valid_i && !read_seen_q && rdata_i.err && (answer_q == ANS_FILL);
+
+  assign answer_taken = dat_grant_i || dat_drop_i || io_grant_i || io_drop_i;
+
+  // Next state
+  always_comb begin
+    phase_d        = phase_q;
+    retry_d        = 1'b0;
+    answer_d       = answer_q;
+    state_d        = state_q;
+    snoop_wait_d   = snoop_wait_q & ~(srsp_valid_i & last_flits(srsp_i));
+    answer_wait_d  = answer_wait_q & ~srsp_valid_i;
+    owner_wait_d   = owner_wait_q;
+    owner_d        = owner_q;
+    rest_d         = rest_q;
+    snoop_data_d   = snoop_data_q;
+    read_req_d     = read_req_q;
+    read_wait_d    = read_wait_q;
+    read_seen_d    = read_seen_q;
+    err_d          = err_q;
+    write_plan_d   = write_plan_q;
+    write_pushed_d = write_pushed_q;
+    write_wait_d   = write_wait_q;
+    delta_req_d    = delta_req_q;
+    delta_base_d   = delta_base_q;
+    delta_count_d  = delta_count_q;
+    remove_d       = remove_q;
+    add_d          = add_q;
+    owner_op_d     = owner_op_q;
+    amo_done_d     = amo_done_q;
+    dropped_d      = dropped_q;
+    valid_d        = valid_q;
+    sent_d         = sent_q;
+
+    // Plan from the lookup, or give the slot back when the set is full
+    if (lookup_take && lookup_i.full) begin
+      phase_d = PH_IDLE;
+      retry_d = 1'b1;
+    end else if (lookup_take) begin
+      phase_d       = PH_RUN;
+      snoop_wait_d  = lookup_targets;
+      answer_wait_d = lookup_targets;
+      owner_d       = lookup_i.state.owner;
+      rest_d        = presence & ~requester_q & ~owner_mask;
+      read_wait_d   = lookup_read;
+      case (kind_q)
+        KIND_READ_SHARED: begin
+          answer_d     = ANS_FILL;
+          owner_wait_d = owner_other;
+          state_d      = (others == '0) ? ST_E : ST_S;
+          delta_req_d  = !owner_other;
+          add_d        = requester_q;
+          if (owner_other) begin
+            owner_op_d = OWNER_KEEP;
+          end else if (others == '0) begin
+            owner_op_d = OWNER_SET;
+          end else if (lookup_i.state.owned) begin
+            owner_op_d = OWNER_CLEAR;
+          end
+        end
+        KIND_READ_UNIQUE, KIND_UPGRADE: begin
+          answer_d     = (kind_q == KIND_UPGRADE) && recorded ? ANS_GRANT : ANS_FILL;
+          owner_wait_d = owner_other && !((kind_q == KIND_UPGRADE) && recorded);
+          state_d      = (kind_q == KIND_UPGRADE) && recorded ? ST_M : ST_E;
+          delta_req_d  = 1'b1;
+          remove_d     = others;
+          add_d        = requester_q;
+          owner_op_d   = OWNER_SET;
+        end
+        KIND_ATOMIC, KIND_WRITE_UNIQUE: begin
+          answer_d     = (kind_q == KIND_ATOMIC) ? ANS_ATOMIC : ANS_COMP;
+          owner_wait_d = lookup_i.state.owned;
+          write_plan_d = 1'b1;
+          delta_req_d  = lookup_i.hit;
+          remove_d     = presence;
+          owner_op_d   = OWNER_CLEAR;
+        end
+        default: begin
+          answer_d     = ANS_READ_DATA;
+          owner_wait_d = lookup_i.state.owned;
+        end
+      endcase
+    end
+
+    // Decide on the owner's first response flit
+    if (owner_flit && owner_wait_q) begin
+      owner_wait_d = 1'b0;
+      snoop_data_d = owner_data && !owner_kill;
+      read_req_d   = !(owner_data && !owner_kill) && !((answer_q == ANS_COMP) && full_strb_q);
+      case (kind_q)
+        KIND_READ_SHARED: begin
+          delta_req_d = 1'b1;
+          state_d     = ST_S;
+          if (owner_rsp.msg == SRSP_SHARED) begin
+            owner_op_d = OWNER_CLEAR;
+          end else if (owner_rsp.msg != SRSP_OWNED_DATA) begin
+            remove_d     = cache_mask_t'(1) << owner_q;
+            write_plan_d = owner_data && !owner_kill;
+            state_d      = (rest_q == '0) ? ST_E : ST_S;
+            owner_op_d   = (rest_q == '0) ? OWNER_SET : OWNER_CLEAR;
+          end
+        end
+        KIND_READ_ONCE: begin
+          if (owner_rsp.msg == SRSP_SHARED) begin
+            delta_req_d = 1'b1;
+            owner_op_d  = OWNER_CLEAR;
+          end else if (owner_rsp.msg != SRSP_OWNED_DATA) begin
+            delta_req_d  = 1'b1;
+            remove_d     = cache_mask_t'(1) << owner_q;
+            owner_op_d   = OWNER_CLEAR;
+            write_plan_d = owner_data && !owner_kill;
+          end
+        end
+        KIND_READ_UNIQUE, KIND_UPGRADE: begin
+          if (owner_data && !owner_kill) begin
+            state_d = ST_M;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Give up data cut short by an endpoint reset and read the line instead
+    if (lost) begin
+      snoop_data_d = 1'b0;
+      write_plan_d = write_plan_q && (answer_q != ANS_FILL) && (answer_q != ANS_READ_DATA);
+      valid_d      = '0;
+      read_req_d   = (answer_q != ANS_GRANT) && !((answer_q == ANS_COMP) && full_strb_q);
+    end
+
+    // Issue the memory read that waited for a snoop
+    if (read_req_q && !evict_match_i) begin
+      read_req_d  = 1'b0;
+      read_wait_d = 1'b1;
+    end
+
+    // Take a beat into the line buffer
+    if (rdata_valid_i || take_snoop_data) begin
+      valid_d[data_beat] = 1'b1;
+    end
+    if (rdata_valid_i) begin
+      read_seen_d = 1'b1;
+      if (rdata_i.last) begin
+        read_wait_d = 1'b0;
+      end
+      if (answer_q != ANS_FILL) begin
+        err_d = err_q || rdata_i.err;
+      end else if (!read_seen_q) begin
+        err_d = rdata_i.err;
+      end
+    end
+
+    // Leave the requester out of the directory after an error fill
+    if (first_error) begin
+      delta_req_d = 1'b1;
+      if (delta_req_q && !delta_grant_i) begin
+        remove_d = remove_q | requester_q;
+        add_d    = '0;
+        if (owner_op_q == OWNER_SET) begin
+          owner_op_d = OWNER_CLEAR;
+        end
+      end else begin
+        remove_d   = requester_q;
+        add_d      = '0;
+        owner_op_d = (owner_op_q == OWNER_SET) ? OWNER_CLEAR : OWNER_KEEP;
+      end
+    end
+
+    // Track the directory delta
+    if (delta_grant_i) begin
+      if (!first_error) begin
+        delta_req_d = 1'b0;
+      end
+      delta_base_d = 1'b1;
+    end
+    if (delta_grant_i && !delta_done_i) begin
+      delta_count_d = delta_count_q + 2'd1;
+    end else if (delta_done_i && !delta_grant_i) begin
+      delta_count_d = delta_count_q - 2'd1;
+    end
+
+    // Track the memory write
+    if (write_grant_i) begin
+      write_pushed_d = 1'b1;
+      write_wait_d   = 1'b1;
+    end
+    if (write_done_i) begin
+      write_wait_d = 1'b0;
+    end
+
+    // Apply the atomic operation
+    if (amo_grant_i) begin
+      amo_done_d = 1'b1;
+    end
+
+    // Track the answer flits
+    if (fwd_taken_i) begin
+      sent_d[rdata_i.beat] = 1'b1;
+    end
+    if (answer_taken) begin
+      if ((answer_q == ANS_FILL) || (answer_q == ANS_READ_DATA)) begin
+        sent_d[(answer_q==ANS_FILL)?fill_beat : next_beat] = 1'b1;
+      end else begin
+        sent_d = '1;
+      end
+    end
+    if (dat_drop_i || io_drop_i) begin
+      dropped_d = 1'b1;
+    end
+
+    if (done) begin
+      phase_d = PH_IDLE;
+    end
+
+    // Start a request
+    if (admit_valid_i) begin
+      phase_d        = PH_LOOKUP;
+      answer_d       = ANS_FILL;
+      state_d        = ST_I;
+      snoop_wait_d   = '0;
+      answer_wait_d  = '0;
+      owner_wait_d   = 1'b0;
+      snoop_data_d   = 1'b0;
+      read_req_d     = 1'b0;
+      read_wait_d    = 1'b0;
+      read_seen_d    = 1'b0;
+      err_d          = 1'b0;
+      write_plan_d   = 1'b0;
+      write_pushed_d = 1'b0;
+      write_wait_d   = 1'b0;
+      delta_req_d    = 1'b0;
+      delta_base_d   = 1'b0;
+      delta_count_d  = '0;
+      remove_d       = '0;
+      add_d          = '0;
+      owner_op_d     = OWNER_KEEP;
+      amo_done_d     = 1'b0;
+      dropped_d      = 1'b0;
+      valid_d        = '0;
+      sent_d         = '0;
+    end
+  end
+
+  // Gather the last flags of all responses
+  function automatic cache_mask_t last_flits(srsp_flit_t [CACHES-1:0] flits);
+    cache_mask_t last;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      last[c] = flits[c].last;
+    end
+    return last;
+  endfunction
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q        <= PH_IDLE;
+      retry_q        <= 1'b0;
+      answer_q       <= ANS_FILL;
+      state_q        <= ST_I;
+      snoop_wait_q   <= '0;
+      answer_wait_q  <= '0;
+      owner_wait_q   <= 1'b0;
+      owner_q        <= '0;
+      rest_q         <= '0;
+      snoop_data_q   <= 1'b0;
+      read_req_q     <= 1'b0;
+      read_wait_q    <= 1'b0;
+      read_seen_q    <= 1'b0;
+      err_q          <= 1'b0;
+      write_plan_q   <= 1'b0;
+      write_pushed_q <= 1'b0;
+      write_wait_q   <= 1'b0;
+      delta_req_q    <= 1'b0;
+      delta_base_q   <= 1'b0;
+      delta_count_q  <= '0;
+      remove_q       <= '0;
+      add_q          <= '0;
+      owner_op_q     <= OWNER_KEEP;
+      amo_done_q     <= 1'b0;
+      dropped_q      <= 1'b0;
+      valid_q        <= '0;
+      sent_q         <= '0;
+    end else begin
+      phase_q        <= phase_d;
+      retry_q        <= retry_d;
+      answer_q       <= answer_d;
+      state_q        <= state_d;
+      snoop_wait_q   <= snoop_wait_d;
+      answer_wait_q  <= answer_wait_d;
+      owner_wait_q   <= owner_wait_d;
+      owner_q        <= owner_d;
+      rest_q         <= rest_d;
+      snoop_data_q   <= snoop_data_d;
+      read_req_q     <= read_req_d;
+      read_wait_q    <= read_wait_d;
+      read_seen_q    <= read_seen_d;
+      err_q          <= err_d;
+      write_plan_q   <= write_plan_d;
+      write_pushed_q <= write_pushed_d;
+      write_wait_q   <= write_wait_d;
+      delta_req_q    <= delta_req_d;
+      delta_base_q   <= delta_base_d;
+      delta_count_q  <= delta_count_d;
+      remove_q       <= remove_d;
+      add_q          <= add_d;
+      owner_op_q     <= owner_op_d;
+      amo_done_q     <= amo_done_d;
+      dropped_q      <= dropped_d;
+      valid_q        <= valid_d;
+      sent_q         <= sent_d;
+    end
+  end
+
+  // Request identity
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q       <= KIND_READ_SHARED;
+      cache_q      <= '0;
+      txn_q        <= '0;
+      line_q       <= '0;
+      dword_q      <= '0;
+      requester_q  <= '0;
+      invalidate_q <= 1'b0;
+      full_strb_q  <= 1'b0;
+    end else if (admit_valid_i) begin
+      kind_q       <= admit_i.kind;
+      cache_q      <= cache_id_t'(admit_i.port);
+      txn_q        <= admit_i.txn;
+      line_q       <= admit_i.addr[PADDR_W-1:OFFSET_W];
+      dword_q      <= admit_i.addr[OFFSET_W-1-:DWORD_W];
+      requester_q  <= '0;
+      invalidate_q <= (admit_i.kind != KIND_READ_SHARED) && (admit_i.kind != KIND_READ_ONCE);
+      full_strb_q  <= &io_stage_strb_i;
+      if ((admit_i.kind == KIND_READ_SHARED) || (admit_i.kind == KIND_READ_UNIQUE) ||
+          (admit_i.kind == KIND_UPGRADE)) begin
+        requester_q <= cache_mask_t'(1) << admit_i.port[CACHE_W-1:0];
+      end
+    end
+  end
+
+  // Operands and line buffer have no reset
+  always_ff @(posedge clk_i) begin
+    if (admit_valid_i) begin
+      amo_fn_q  <= admit_i.amo_fn;
+      strb_q    <= admit_i.strb;
+      written_q <= io_stage_strb_i;
+    end
+    if (admit_valid_i) begin
+      data_q <= admit_i.data;
+    end else if (amo_grant_i) begin
+      data_q <= buffer_q[dword_q];
+    end
+  end
+
+  for (genvar b = 0; b < DWORDS; b++) begin : g_beat
+    for (genvar y = 0; y < STRB_W; y++) begin : g_byte
+      logic byte_write;
+
+      assign byte_write = data_beat_valid && (data_beat == dword_t'(b)) && data_enable[y];
+
+      always_ff @(posedge clk_i) begin
+        if (admit_valid_i) begin
+          buffer_q[b][8*y+:8] <= io_stage_data_i[b][8*y+:8];
+        end else if (byte_write) begin
+          buffer_q[b][8*y+:8] <= data_value[8*y+:8];
+        end
+      end
+    end
+  end
+
+  // Finish when every part is done and the ACK-wait table can take the line
+  assign answer_ack = ((answer_q == ANS_FILL) || (answer_q == ANS_GRANT)) && !dropped_q;
+  assign done = (phase_q == PH_RUN) && snoops_done && !owner_wait_q && !read_req_q &&
+                !read_wait_q && !write_need && !write_wait_q && !delta_req_q &&
+                (delta_count_q == '0) && (&sent_q) && (!answer_ack || tbl_ack_wait_ready_i);
+
+  assign retry_o = retry_q;
+  assign no_snoop_o = lookup_take && !lookup_i.full && (lookup_targets == '0);
+  assign busy_o = phase_q != PH_IDLE;
+  assign line_o = line_q;
+  assign cache_o = cache_q;
+  assign snp_msg_o = invalidate_q ? SNP_INVALID : SNP_SHARED;
+  assign snp_req_o = lookup_take ? lookup_targets : '0;
+
+  // Memory
+  assign read_valid_o = (lookup_take && lookup_read) || (read_req_q && !evict_match_i);
+  assign write_req_o = write_need && !evict_match_i;
+  assign line_data_o = buffer_q;
+
+  // Directory delta
+  // A delta removes a snooped cache only once that cache has answered. Removed earlier, the
+  // cache's writeback of the line, already on its way, would be discarded as stale.
+  assign delta_req_o = delta_req_q && !evict_match_i && (answer_wait_q == '0);
+  assign delta_o.line = line_q;
+  assign delta_o.remove = remove_q;
+  assign delta_o.add = add_q;
+  assign delta_o.owner_op = owner_op_q;
+  assign delta_o.owner = cache_q;
+
+  // Atomic ALU
+  assign amo_req_o = (answer_q == ANS_ATOMIC) && (phase_q == PH_RUN) && gather_done && !err_q &&
+                     !amo_done_q;
+  assign amo_fn_o = amo_fn_q;
+  assign amo_strb_o = strb_q;
+  assign amo_old_o = buffer_q[dword_q];
+  assign amo_operand_o = data_q;
+
+  // Cache answer from the line buffer
+  always_comb begin
+    dat_req_o   = 1'b0;
+    dat_o       = '0;
+    dat_o.txn   = txn_q;
+    dat_o.state = state_q;
+    dat_o.err   = err_q;
+    case (answer_q)
+      ANS_FILL: begin
+        dat_req_o  = fill_open && (fill_ready != '0) && (!last_flit || tail_clear);
+        dat_o.msg  = DAT_FILL;
+        dat_o.beat = fill_beat;
+        dat_o.data = err_q ? '0 : buffer_q[fill_beat];
+      end
+      ANS_GRANT: begin
+        dat_req_o = snoops_done && delta_base_q && !sent_q[0] && tail_clear;
+        dat_o.msg = DAT_UPGRADE_GRANT;
+        dat_o.err = 1'b0;
+      end
+      ANS_ATOMIC: begin
+        dat_req_o   = gather_done && (amo_done_q || err_q) && !sent_q[0] && tail_clear;
+        dat_o.msg   = DAT_ATOMIC_DATA;
+        dat_o.state = ST_I;
+        dat_o.data  = err_q ? '0 : data_q;
+      end
+      default: ;
+    endcase
+    dat_req_o = dat_req_o && (phase_q == PH_RUN);
+  end
+
+  // Fill beat straight from the R channel
+  assign fwd_err = read_seen_q ? err_q : rdata_i.err;
+
+  always_comb begin
+    fwd_valid_o = rdata_valid_i && (answer_q == ANS_FILL) && fill_open && !snoop_data_q &&
+                  (!last_flit || tail_clear);
+    fwd_o = '0;
+    fwd_o.msg = DAT_FILL;
+    fwd_o.txn = txn_q;
+    fwd_o.beat = rdata_i.beat;
+    fwd_o.state = state_q;
+    fwd_o.err = fwd_err;
+    fwd_o.data = fwd_err ? '0 : rdata_i.data;
+  end
+
+  // I/O answer
+  always_comb begin
+    io_req_o     = 1'b0;
+    io_rsp_o     = '0;
+    io_rsp_o.txn = io_txn_t'(txn_q);
+    io_rsp_o.err = err_q;
+    if (answer_q == ANS_READ_DATA) begin
+      io_req_o      = gather_done && !sent_q[DWORDS-1] &&
+                      ((next_beat != dword_t'(DWORDS - 1)) || tail_clear);
+      io_rsp_o.msg = IORSP_READ_DATA;
+      io_rsp_o.beat = next_beat;
+      io_rsp_o.last = next_beat == dword_t'(DWORDS - 1);
+      io_rsp_o.data = err_q ? '0 : buffer_q[next_beat];
+    end else if (answer_q == ANS_COMP) begin
+      io_req_o      = gather_done && (write_pushed_q || err_q) && !sent_q[0] && tail_clear;
+      io_rsp_o.msg  = IORSP_COMP;
+      io_rsp_o.last = 1'b1;
+    end
+    io_req_o = io_req_o && (phase_q == PH_RUN);
+  end
+
+  // Completion
+  assign done_o = done;
+  assign ack_o = done && answer_ack;
+  assign cache_to_cache_o = owner_flit && owner_wait_q && owner_data && !owner_kill;
+  assign line_lost_o = lost;
+
+  // Fields decoded by the engine or not needed here
+  wire unused_fields;
+  assign unused_fields = ^{lookup_i.slot, lookup_i.way, rdata_i.slot, owner_rsp.line,
+                           owner_rsp.last};
+
+  assign snoop_wait_o = snoop_wait_q;
+
+endmodule
