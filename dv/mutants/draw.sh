@@ -7,14 +7,28 @@ table=dv/mutants/mutants.tsv
 lines="python3 dv/mutants/lines.py"
 
 usage() {
-  echo "usage: dv/mutants/draw.sh               first draw, 15 control and 15 data lines"
-  echo "       dv/mutants/draw.sh --add C D     append C control and D data lines"
+  echo "usage: dv/mutants/draw.sh [--block B]               first draw, 15 control and 15 data lines"
+  echo "       dv/mutants/draw.sh [--block B] --add C D     append C control and D data lines"
+  echo "       B is l1d (the default) or home; the first draw of home appends to the table"
   exit 2
 }
 
+block=l1d
+if [[ $# -ge 2 && "$1" == --block ]]; then
+  block=$2
+  shift 2
+fi
+[[ "$block" == l1d || "$block" == home ]] || usage
+
 control=15
 data=15
-if [[ $# -gt 0 ]]; then
+if [[ "$block" == home && $# -eq 0 ]]; then
+  [[ -f "$table" ]] || { echo "draw: draw the l1d block first"; exit 1; }
+  if awk -F'\t' '$3 ~ /^rtl\/bb_home_/ { found = 1 } END { exit !found }' "$table"; then
+    echo "draw: $table has home rows already, use --add to append a draw"
+    exit 1
+  fi
+elif [[ $# -gt 0 ]]; then
   [[ $# -eq 3 && "$1" == --add ]] || usage
   [[ -f "$table" ]] || { echo "draw: no table to add to, run without --add first"; exit 1; }
   control=$2
@@ -55,6 +69,14 @@ test_for() {
       if [[ "$text" =~ bank|phase|_en ]]; then echo "top bank_enables default 1"; else echo "top hits_misses default 1"; fi
       ;;
     rtl/bb_power_ctrl.sv | rtl/bb_apb_regs.sv | rtl/bb_event_counters.sv) echo "top smoke default 1" ;;
+    rtl/bb_home_regs.sv) echo "home registers home 1" ;;
+    rtl/bb_home_io_port.sv) echo "home random_io home 2" ;;
+    rtl/bb_home_*.sv)
+      if [[ "$text" =~ amo|atomic ]]; then echo "home random_atomic home 2"
+      elif [[ "$text" =~ io_|read_once|write_unique|comp ]]; then echo "home random_io home 2"
+      else echo "home random home 2"
+      fi
+      ;;
     *)
       if [[ "$text" =~ amo ]]; then echo "top amo default 1"
       elif [[ "$text" =~ (^|[^a-z])(lr|sc|resv)([^a-z]|$)|reserv ]]; then echo "top lrsc default 1"
@@ -82,11 +104,16 @@ last=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0 } END { print n + 0 
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 echo "draw: listing candidate lines"
-$lines list | awk -F'\t' 'NR == FNR { if ($1 ~ /^m[0-9]+$/) taken[$3 ":" $4] = 1; next }
+$lines list "$block" | awk -F'\t' 'NR == FNR { if ($1 ~ /^m[0-9]+$/) taken[$3 ":" $4] = 1; next }
                          !(($2 ":" $3) in taken)' "$table" - >"$candidates"
 for class in control data; do
   echo "draw: $(awk -F'\t' -v c=$class '$4 == c' "$candidates" | wc -l) $class lines"
 done
+
+# Name the byte stream of a block; the l1d name keeps its earlier draws repeatable
+seed_name() {
+  if [[ "$block" == l1d ]]; then echo "bushbaby-l1d"; else echo "bushbaby-$block"; fi
+}
 
 # Draw each class and pick its fault
 id=$last
@@ -102,7 +129,7 @@ for class in control data; do
       "$class" "$fault" "$old" "$new" "$kind" "$test" "$build" "$seed" >>"$table"
     printf 'draw: m%03d %s:%s %s %s\n' "$id" "$file" "$number" "$class" "$fault"
   done < <(awk -F'\t' -v c=$class '$4 == c' "$candidates" |
-           shuf -n "$count" --random-source=<(random_bytes "bushbaby-l1d $class after m$last"))
+           shuf -n "$count" --random-source=<(random_bytes "$(seed_name) $class after m$last"))
 done
 
 echo "draw: $((id - last)) rows added to $table"

@@ -16,6 +16,19 @@ UNITS = {
     "bb_power_ctrl": ["bb_power_ctrl.sv", "bb_apb_regs.sv", "bb_event_counters.sv"],
 }
 
+HOME_UNITS = {
+    "bb_home_cache_port": ["bb_home_cache_port.sv"],
+    "bb_home_io_port": ["bb_home_io_port.sv"],
+    "bb_home_table": ["bb_home_table.sv", "bb_home_ack_wait.sv"],
+    "bb_home_dir": ["bb_home_dir.sv"],
+    "bb_home_engine": ["bb_home_engine.sv", "bb_home_slot.sv", "bb_home_snoop_seq.sv"],
+    "bb_home_evict": ["bb_home_evict.sv"],
+    "bb_home_mem": ["bb_home_mem.sv"],
+    "bb_home_regs": ["bb_home_regs.sv"],
+}
+
+BLOCKS = {"l1d": UNITS, "home": HOME_UNITS}
+
 SKIP_FIRST = {"input", "output", "inout", "logic", "bit", "wire", "reg", "int", "integer",
               "localparam", "parameter", "typedef", "import", "module", "endmodule", "genvar",
               "for", "while", "repeat", "always_ff", "always_comb", "always_latch", "always",
@@ -404,8 +417,11 @@ def blocks(path, number):
 
 
 def main():
-    if len(sys.argv) >= 2 and sys.argv[1] == "list":
-        for unit, files in UNITS.items():
+    if len(sys.argv) in (2, 3) and sys.argv[1] == "list":
+        block = sys.argv[2] if len(sys.argv) == 3 else "l1d"
+        if block not in BLOCKS:
+            sys.exit(f"lines: unknown block {block}")
+        for unit, files in BLOCKS[block].items():
             for name in files:
                 path = f"rtl/{name}"
                 for number, cls, text in candidates(path):
@@ -419,7 +435,7 @@ def main():
         for cond in blocks(sys.argv[2], int(sys.argv[3])):
             print(cond)
     else:
-        sys.exit("usage: lines.py list | lines.py fault FILE LINE | lines.py blocks FILE LINE")
+        sys.exit("usage: lines.py list [l1d|home] | lines.py fault FILE LINE | lines.py blocks FILE LINE")
 
 
 if __name__ == "__main__":
