@@ -1,4 +1,4 @@
-# Bushbaby-L1D build and check targets
+# Bushbaby build and check targets
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -17,6 +17,9 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_f
 
 RTL_F := rtl/bb_l1d.f
 CHECKERS_F := rtl/bb_l1d_checkers.f
+HOME_RTL_F := rtl/bb_home.f
+HOME_CHECKERS_F := rtl/bb_home_checkers.f
+HOME_MACROS := RM_IHPSG13_2P_512x32_c2_bm_bist
 SRAM_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
 STDCELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
@@ -44,7 +47,9 @@ lint-verilator:
 	  $(VERILATOR) --lint-only -Wall --top-module bb_l1d -f $(RTL_F) -f $(CHECKERS_F) \
 	    $(PARAMS_$$b) || exit 1; \
 	done
-	@echo "lint: verilator clean on $(BUILDS)"
+	@echo "lint: verilator bb_home"
+	@$(VERILATOR) --lint-only -Wall --top-module bb_home -f $(HOME_RTL_F) -f $(HOME_CHECKERS_F)
+	@echo "lint: verilator clean on $(BUILDS) and bb_home"
 
 # Lint every shipped build with slang
 lint-slang:
@@ -52,7 +57,9 @@ lint-slang:
 	  echo "lint: slang $$b"; \
 	  slang --top bb_l1d -f $(RTL_F) -f $(CHECKERS_F) $(PARAMS_$$b) -Wextra -Werror || exit 1; \
 	done
-	@echo "lint: slang clean on $(BUILDS)"
+	@echo "lint: slang bb_home"
+	@slang --top bb_home -f $(HOME_RTL_F) -f $(HOME_CHECKERS_F) -Wextra -Werror
+	@echo "lint: slang clean on $(BUILDS) and bb_home"
 
 # Elaborate every build in Yosys and reject latches, loops and bad drivers
 elab:
@@ -67,7 +74,15 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert -noinit" || { echo "elab: $$b failed, see $(BUILD)/elab/$$b.log"; exit 1; }; \
 	done
-	@echo "elab: no latch, loop, undriven or multiply driven net on $(BUILDS)"
+	@echo "elab: yosys bb_home"
+	@yosys -q -l $(BUILD)/elab/home.log -p "\
+	  read_verilog -lib -DFUNCTIONAL $(foreach m,$(HOME_MACROS),$(SRAM_V)/$(m).v); \
+	  read_liberty -lib $(STDCELL_LIB); \
+	  read_slang -D SYNTHESIS -f $(HOME_RTL_F) --top bb_home; \
+	  hierarchy -check -top bb_home; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert -noinit" || { echo "elab: bb_home failed, see $(BUILD)/elab/home.log"; exit 1; }
+	@echo "elab: no latch, loop, undriven or multiply driven net on $(BUILDS) and bb_home"
 
 # Unit and top-level tests
 test:

@@ -38,6 +38,9 @@ while read -r kind name config seed flag; do
     tag="unit_${name}_$config"
     args="--top-module $name -f dv/unit/$name.f"
     [[ "$config" == *=* ]] && args+=" -G$config"
+  elif [[ "$kind" == home ]]; then
+    tag="home"
+    args="--top-module bb_home_tb -f rtl/bb_home.f -f rtl/bb_home_checkers.f -f dv/home/bb_home_tb.f"
   else
     tag="top_$config"
     args="--top-module bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f"

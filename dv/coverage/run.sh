@@ -53,6 +53,11 @@ while read -r kind name config seed flag; do
     tag="top_$config"
     build_args[$tag]="--top-module bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f $params"
     plusargs="+test=$name +seed=$seed"
+  elif [[ "$kind" == home ]]; then
+    [[ "$config" == home ]] || fail "unknown home build $config in $list"
+    tag="home"
+    build_args[$tag]="--top-module bb_home_tb -f rtl/bb_home.f -f rtl/bb_home_checkers.f -f dv/home/bb_home_tb.f"
+    plusargs="+test=$name +seed=$seed"
   else
     fail "unknown kind $kind in $list"
   fi
