@@ -62,7 +62,7 @@ Request flow
 
 1. A cache port registers each REQ flit and splits it by class. ReadShared, ReadUnique, Upgrade and AtomicUncached headers go to the request table. WriteBackDirty, EvictClean, Detach and Attach headers go to the eviction path. Writeback data flits go into the port's staging buffer. A REQ credit returns when a header leaves the table's or the eviction path's FIFO.
 2. The table moves one header per cycle from its FIFOs into the entry of its (port, transaction ID). A cache has 8 request IDs and the I/O port 16, so the 48 entries never run out. As a header enters, the table records in a dependency row every valid entry with the same line. The row clears as those entries finish, so requests to one line are admitted in arrival order.
-3. Each cycle the table admits one candidate, an entry with an empty dependency row whose line is held neither by an open grant in the ACK-wait table nor by a queued eviction, when a slot is free and the snoop filter can take a lookup. Admission sends the request to its slot and its lookup to the snoop filter in the same cycle, both from flops.
+3. Each cycle the table admits one candidate, an entry with an empty dependency row whose line is held neither by an open grant in the ACK-wait table nor by a queued eviction, when a slot is free and the snoop filter can take a lookup. The oldest such candidate goes first. Admission sends the request to its slot and its lookup to the snoop filter in the same cycle, both from flops. When a port's FIFO is empty, its header goes from the port register straight into its entry and, if no older candidate waits, is compared with the other entries, the ACK-wait table and the eviction queues and admitted in that same cycle.
 4. The slot acts on the lookup's result as the interface specification's Coherence table says. It asks the snoop sequencers of the target caches for snoops, asks the memory port for a read, or both. Snoop data and read data go into the slot's line buffer, which was reserved with the slot, so SRSP flits and R beats always sink.
 5. Once every response is in, the slot pushes its delta to the snoop filter, sends its answer and, where needed, its memory write. It then ends. A Fill or UpgradeGrant leaves the line in the ACK-wait table (24 entries, matched by cache and line) until the ACK arrives, and the table entry is freed. An ACK that arrives before its slot has ended is matched against the slot and needs no ACK-wait entry.
 
@@ -81,7 +81,7 @@ D1    the macros' read data are compared with the tag and registered, nothing el
 D2    the last two writes are forwarded over the read data, the way is chosen, the new entry is written through port A and the response is registered
 ===== ====================================================================================================
 
-A write in D2 lands at the end of its cycle. The op one stage behind it read the set before the write, and the op two stages behind read it in the same cycle as the write. The pipeline therefore keeps its last two writes and merges them over the entries of the op in D2, the newer one winning, so a second op on a set never acts on a stale entry and never stalls. Lookups of detached caches' presence bits are masked in D2.
+A write in D2 lands at the end of its cycle. The op one stage behind it read the set before the write, and the op two stages behind read it in the same cycle as the write. The pipeline therefore keeps its last two writes and merges them over the entries of the op in D2, the newer one winning, and compares the tag of every forwarded way again, so a second op on a set never acts on a stale entry and never stalls. Lookups of detached caches' presence bits are masked in D2.
 
 An eviction can remove the last holder of a line while a slot is about to grant that line, because the lookup found the holder before its eviction arrived. The engine shows the snoop filter which lines its slots will add a holder to, and an eviction that empties such a line leaves the way reserved instead of free, so the slot's delta still finds it.
 
@@ -90,7 +90,7 @@ After reset a clear walk writes zeros to all 512 sets, eight ways at a time, bef
 Transaction slots
 -----------------
 
-Each of the 8 slots holds one request, a 64-byte line buffer with a valid bit per beat, a written-byte mask for WriteUnique merges, the lookup result and the responses collected so far. A slot that answers a cache Fill from memory with nothing to merge passes each R beat straight to the requester's DAT queue in the cycle it arrives, and sends from the line buffer the beats that could not go then. Each cache has a snoop sequencer with a queue of the slots that wait to snoop it, so one snoop is outstanding per cache and snoops of one slot to several caches go out in parallel.
+Each of the 8 slots holds one request, a 64-byte line buffer with a valid bit per beat, a written-byte mask for WriteUnique merges, the lookup result and the responses collected so far. A slot that answers a cache Fill from memory with nothing to merge passes each R beat straight to the requester's DAT queue in the cycle it arrives, once every snoop of the slot has been answered and its delta pushed, and sends from the line buffer the beats that could not go then. Each cache has a snoop sequencer with a queue of the slots that wait to snoop it, so one snoop is outstanding per cache and snoops of one slot to several caches go out in parallel.
 
 A slot pushes no delta, no memory write and no post-snoop memory read while an eviction of its line is still queued. A queued eviction is part of the line's state from the cycle it enters the queue, so the slot must see it applied first. The slot sends its Fill or UpgradeGrant only after its delta has been pushed, and engine deltas go ahead of eviction deltas in the snoop filter, so a grant is always recorded before any later eviction of the granted line.
 

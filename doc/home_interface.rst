@@ -144,7 +144,7 @@ The memory port is an AXI4 manager with a 40-bit address, 64-bit data and 4-bit 
 * A read of a line is not issued while a write of that line is queued, in progress or waiting for its B response, and a second write of a line follows the first in order. Writes of one line therefore reach memory in decision order, and a read sees the last decided write.
 * Memory is read only when the snoop filter says that memory is current, or once the owner has answered without data. It is never read speculatively.
 
-An R beat with SLVERR or DECERR fails the read. The requester then gets an error answer: an error Fill (every flit with ``err`` set and zero data), an error ReadData or an error AtomicData. No copy is recorded for the requester, the ACK of an error Fill is still awaited, and ERROR.MEM_READ is set. A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
+An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill (every flit with ``err`` set and zero data), an error ReadData, an error AtomicData or an error Comp. No copy is recorded for the requester, the ACK of an error Fill is still awaited, and nothing is written to memory for a failed AtomicUncached or WriteUnique. A Fill that streams from memory takes its error from the first R beat, because its first flits leave before the later beats arrive. An error on a later beat of such a Fill sets ERROR.MEM_READ, but the Fill goes out without ``err`` and with the data as read, so you must use a memory that reports a failed read on the first beat of the burst (see the README's known issues). A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
 
 Coherence
 ---------
@@ -179,11 +179,11 @@ Outcomes when requests meet
 Case                                                           Outcome
 ============================================================== ===================================================================================
 two caches, or a cache and the I/O port, request one line      served one at a time in the order the home accepts them; the second waits until the first has ended, and for a Fill or UpgradeGrant until its ACK
-requests to different lines                                    the order is free, up to 8 transactions at once
+requests to different lines                                    the order is free, up to 8 transactions at once; among the waiting requests whose lines are free the oldest is admitted first
 a request to a line with an eviction in an eviction queue      waits until the eviction has been applied to the snoop filter
-a WriteBackDirty that crosses a snoop of its line              the snoop is answered from the victim entry (InvalidData), the slot uses that data, the writeback is then discarded or written with the same data
+a WriteBackDirty that crosses a snoop of its line              if the snoop reaches the victim entry first, it is answered InvalidData, the slot uses that data and the writeback is discarded or written with the same data; if the EvictAck reaches the cache first, the snoop is answered Invalid and the slot reads memory after the writeback has been written
 an Upgrade racing a ReadUnique of another cache                whichever the home accepts first is served first; the Upgrade that loses its copy is answered with a Fill
-a request and an eviction of the same line from one cache      cannot meet: the L1D waits for the EvictAck before it asks for a line in its victim buffer
+a request and an eviction of the same line from one cache      the L1D waits for the EvictAck, but the request can still find the eviction queued, and then waits until it has been applied
 all 8 transaction slots busy                                   new requests wait in the request table, whose entries cannot run out
 a full snoop-filter set                                        the request waits and retries
 two answers to one cache                                       the order of DAT flits of different transactions is free, Fill beats may come in any order
@@ -262,16 +262,16 @@ The handling of the lines that the reset cache held (transactions that wait on i
 Performance
 -----------
 
-=================================================================================== ================
-Figure                                                                              Target
-=================================================================================== ================
-REQ flit at the input to AR valid, uncontended request to a line with no holder      at most 6 cycles
-R beat at the input to its DAT flit at the output, Fill streamed from memory         at most 2 cycles
-REQ needing snoops to the first SNP flit                                             at most 6 cycles
-last SRSP flit with data to the first DAT flit of the Fill                           at most 3 cycles
-EvictAck after the last flit of a WriteBackDirty or the EvictClean                   at most 24 cycles
-AXI R channel busy, four caches streaming reads of distinct lines, 40-cycle memory   at least 90%
-requests to a line held by no other cache that send no snoop                         at least 95%
-=================================================================================== ================
+============================================================================================================================ =================
+Figure                                                                                                                       Target
+============================================================================================================================ =================
+REQ flit at the input to AR valid, uncontended request to a line with no holder                                              at most 6 cycles
+R beat at the input to its DAT flit at the output, Fill streamed from memory, no other flit for that cache in the same cycle at most 2 cycles
+REQ needing snoops to the first SNP flit, uncontended, target caches idle                                                    at most 6 cycles
+last SRSP flit with data to the first DAT flit of the Fill                                                                   at most 3 cycles
+EvictAck after the last flit of a WriteBackDirty or the EvictClean                                                           at most 24 cycles
+AXI R channel busy, four caches streaming reads of distinct lines, 40-cycle memory                                           at least 90%
+requests to a line held by no other cache that send no snoop                                                                 at least 95%
+============================================================================================================================ =================
 
 The figures measured on the design are given in the README with the make target that measured them.

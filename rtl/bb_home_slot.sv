@@ -264,7 +264,7 @@ module bb_home_slot
   // slot ends.
   assign tail_clear = !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
                       !delta_req_q && (delta_count_q == '0);
-  assign last_flit = $onehot(~sent_q);
+  assign last_flit = (~sent_q != '0) && ((~sent_q & (~sent_q - 1'b1)) == '0);
   assign fill_ready = valid_q & ~sent_q;
 
   // Pick the lowest beat ready to send and the next beat in order

@@ -11,7 +11,7 @@ const
   WRITE_DEPTH: 3;
   REQUEST_OPS: 2;
   EVICT_OPS: 1;
-  -- Rules the design brief leaves open, each false in the copy that shows its case
+  -- Rules the specification had left open, each false in the copy that shows its case
   EARLY_ACK: true;
   EVICT_KEEPS_WAY: true;
   ROW_DROPS_DONE: true;
