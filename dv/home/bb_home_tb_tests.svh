@@ -69,6 +69,7 @@ class test_runner;
       "race_evict_last_holder": race_evict_last_holder();
       "txn_reuse_after_answer": txn_reuse_after_answer();
       "home_reset_traffic": home_reset_traffic();
+      "writeback_crossing_merge": writeback_crossing_merge();
       "random", "random_backpressure", "random_slow_memory", "random_fast_memory",
           "random_set_conflict", "random_held_acks": random_traffic(1'b0, 1'b0);
       "random_atomic": random_traffic(1'b1, 1'b0);
@@ -953,6 +954,48 @@ class test_runner;
     if (held.size() >= DIR_WAYS) cycles_set_full++;
     if (grants > most_open_grants) most_open_grants = grants;
   endfunction
+
+  // Cache 0 owns the line in O and writes it back as the SnpInvalid of a WriteUnique or an
+  // AtomicUncached arrives, answering from the victim entry, while cache 2 answers for its shared
+  // copy around the cycle in which the writeback's last flit arrives. The home writes the merged
+  // line, so the writeback must be discarded or written ahead of it, never after it.
+  task writeback_crossing_merge();
+    for (int round = 0; round < 40; round++) begin
+      line_addr_t line;
+      cache_op    atomic;
+      io_request  request;
+      bit [511:0] data;
+      int unsigned delay;
+      line = fresh_line();
+      delay = 1 + round / 2;
+      store(0, line);
+      load(2, line, ST_S);
+      env.wait_quiet();
+
+      // Start the writeback as the snoop arrives and let cache 2 answer a set time later
+      env.caches[0].evict_on_snoop[line] = 1'b1;
+      env.caches[0].snoop_delay_fixed = 1;
+      env.caches[2].snoop_delay_fixed = delay;
+      for (int i = 0; i < 8; i++) data[i*64+:64] = line_values::fresh();
+      if (round % 2 == 0) begin
+        request = env.io.write_unique(line, data, 64'h0F0F_00FF_FF00_F0F0);
+        env.wait_io(request);
+      end else begin
+        atomic = env.caches[1].push_atomic(line, 2, AMO_XOR, line_values::fresh(), 8'hFF);
+        env.wait_op(atomic);
+      end
+      env.wait_quiet();
+      env.caches[0].snoop_delay_fixed = 0;
+      env.caches[2].snoop_delay_fixed = 0;
+
+      // Check that memory and a later reader see the merged line
+      tb_log::check(env.memory.read_line(line) == env.model.current(line), $sformatf(
+                    "%s of %h crossed by a writeback (sharer answers after %0d cycles): memory does not hold the merged line",
+                    round % 2 == 0 ? "WriteUnique" : "AtomicUncached", line, delay));
+      load(3, line, ST_E);
+    end
+    env.drain_and_check();
+  endtask
 
   // Helpers of the race tests
   task wait_sent(cache_op result);
