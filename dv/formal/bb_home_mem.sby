@@ -1,0 +1,17 @@
+[options]
+mode bmc
+timeout 300
+depth 10
+
+[engines]
+abc bmc3
+
+[script]
+read_slang bb_fabric_pkg.sv bb_home_pkg.sv bb_home_mem.sv bb_home_mem_formal.sv --top bb_home_mem_formal
+prep -top bb_home_mem_formal
+
+[files]
+../../rtl/bb_fabric_pkg.sv
+../../rtl/bb_home_pkg.sv
+../../rtl/bb_home_mem.sv
+bb_home_mem_formal.sv
