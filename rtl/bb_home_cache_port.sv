@@ -461,11 +461,16 @@ module bb_home_cache_port
   // Return REQ credits, one per cycle
   // Every link session starts with the initial grant in the pending count. A line taken before an
   // endpoint reset still holds its eight data credits, which return when the line is freed.
+  // A line freed in the first cycle of a session, before both link-ups are seen high, still
+  // returns its credits, because the session's initial grant left them out.
   always_comb begin
     req_return = '0;
     if (both_up_q) begin
       req_return = credit_t'(tbl_cport_req_credit_i) + credit_t'(evict_cport_req_credit_i)
-          + credit_t'(protocol_error) + (stage_free ? credit_t'(WRITEBACK_DATA_CREDITS) : '0);
+          + credit_t'(protocol_error);
+    end
+    if ((both_up_q || both_up_d) && stage_free) begin
+      req_return = req_return + credit_t'(WRITEBACK_DATA_CREDITS);
     end
   end
 

@@ -149,12 +149,6 @@ module bb_home_cache_port_formal
       || !(evict_cport_stage_drop_i || mem_cport_stage_done_i)
       || (stage_taken && !(evict_cport_stage_drop_i && mem_cport_stage_done_i)));
 
-  // The port drops the eight data credits of a taken line that is freed in the first cycle of a
-  // session, before both link-ups are seen high. Keep that case out until the port returns them.
-  m_no_free_at_session_start :
-  assume property (@(posedge clk_i) !rst_ni || !stage_free || cport_regs_link_up_o
-      || !u_port.both_up_d);
-
   // Model a cache that grants one SNP and four DAT credits per session
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !link_up) begin
