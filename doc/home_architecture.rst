@@ -96,7 +96,9 @@ A slot pushes no delta, no memory write and no post-snoop memory read while an e
 
 A delta removes a snooped cache only after that cache has started its response. If the delta removed the cache at lookup time, a writeback of the line that the cache sent before it saw the snoop would find the cache no longer recorded and be discarded, although the cache then answers the snoop with Invalid from an empty victim entry.
 
-The slot holds back the last flit of its answer until its memory write has left on W and its deltas have been applied. The requester may reuse its transaction ID as soon as the answer is in, and the table frees the ID's entry only when the slot ends.
+A slot pushes its memory write only after its delta. Engine deltas reach the snoop filter ahead of eviction deltas, so a writeback of the line that enters its eviction queue in the cycle of the push, one cycle before the queue shows it, finds its cache no longer recorded and is dropped instead of being written after the slot's line.
+
+The slot holds back the last flit of its answer until its memory write has left on W, its deltas have been applied and, for a Fill or UpgradeGrant, the ACK-wait table has room for the line. The requester may reuse its transaction ID as soon as the answer is in, and the table frees the ID's entry only when the slot ends, which is then in the next cycle.
 
 Eviction path
 -------------

@@ -203,8 +203,10 @@ module bb_home_engine_checker
     assert property (lookup_here |-> slot_busy[s]);
     a_done_busy :
     assert property (eng_tbl_slot_done_o[s] |-> slot_busy[s] && !eng_tbl_slot_retry_o[s]);
+    // The last flit of the answer left with room in the ACK-wait table, one cycle before
     a_ack_done :
-    assert property (eng_tbl_slot_ack_o[s] |-> eng_tbl_slot_done_o[s] && tbl_eng_ack_wait_ready_i);
+    assert property (eng_tbl_slot_ack_o[s] |-> eng_tbl_slot_done_o[s]
+                     && $past(tbl_eng_ack_wait_ready_i));
     a_retry_after_full :
     assert property (eng_tbl_slot_retry_o[s] |-> full_q[s]);
     a_done_idle :

@@ -255,15 +255,22 @@ module bb_home_slot
   // Data gathering and answer readiness
   assign gather_done = snoops_done && !owner_wait_q && !read_req_q && !read_wait_q &&
                        ((&valid_q) || ((answer_q == ANS_COMP) && full_strb_q));
-  assign write_need = write_plan_q && !write_pushed_q && gather_done && !err_q &&
+
+  // Push the memory write only after the delta. Engine deltas reach the directory ahead of
+  // eviction deltas, so a writeback of the line that enters its queue in the cycle of the push,
+  // too late to be seen here, then finds its cache unrecorded and is dropped, not written after
+  // this line.
+  assign write_need = write_plan_q && !write_pushed_q && gather_done && !err_q && !delta_req_q &&
                       ((answer_q != ANS_ATOMIC) || amo_done_q);
   assign fill_open = snoops_done && !owner_wait_q && delta_base_q;
 
-  // Hold the last answer flit until the memory write and the deltas are through. The requester
-  // may reuse its transaction ID once the answer is in, and the table frees the ID only when the
-  // slot ends.
+  // Hold the last answer flit until the memory write and the deltas are through and the ACK-wait
+  // table has room. The requester may reuse its transaction ID once the answer is in, and the
+  // table frees the ID only when the slot ends, which is then in the next cycle. The room seen
+  // here is enough, because a slot that sends its last flit cannot also end in that cycle.
   assign tail_clear = !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
-                      !delta_req_q && (delta_count_q == '0);
+                      !delta_req_q && (delta_count_q == '0) &&
+                      (!answer_ack || tbl_ack_wait_ready_i);
   assign last_flit = (~sent_q != '0) && ((~sent_q & (~sent_q - 1'b1)) == '0);
   assign fill_ready = valid_q & ~sent_q;
 
@@ -674,11 +681,11 @@ module bb_home_slot
     end
   end
 
-  // Finish when every part is done and the ACK-wait table can take the line
+  // Finish when every part is done
   assign answer_ack = ((answer_q == ANS_FILL) || (answer_q == ANS_GRANT)) && !dropped_q;
   assign done = (phase_q == PH_RUN) && snoops_done && !owner_wait_q && !read_req_q &&
                 !read_wait_q && !write_need && !write_wait_q && !delta_req_q &&
-                (delta_count_q == '0) && (&sent_q) && (!answer_ack || tbl_ack_wait_ready_i);
+                (delta_count_q == '0) && (&sent_q);
 
   assign retry_o = retry_q;
   assign no_snoop_o = lookup_take && !lookup_i.full && (lookup_targets == '0);
