@@ -62,7 +62,7 @@ Request flow
 
 1. A cache port registers each REQ flit and splits it by class. ReadShared, ReadUnique, Upgrade and AtomicUncached headers go to the request table. WriteBackDirty, EvictClean, Detach and Attach headers go to the eviction path. Writeback data flits go into the port's staging buffer. A REQ credit returns when a header leaves the table's or the eviction path's FIFO.
 2. The table moves one header per cycle from its FIFOs into the entry of its (port, transaction ID). A cache has 8 request IDs and the I/O port 16, so the 48 entries never run out. As a header enters, the table records in a dependency row every valid entry with the same line. The row clears as those entries finish, so requests to one line are admitted in arrival order.
-3. Each cycle the table admits one candidate, an entry with an empty dependency row whose line is held neither by an open grant in the ACK-wait table nor by a queued eviction, when a slot is free and the snoop filter can take a lookup. The oldest such candidate goes first. Admission sends the request to its slot and its lookup to the snoop filter in the same cycle, both from flops. When a port's FIFO is empty, its header goes from the port register straight into its entry and, if no older candidate waits, is compared with the other entries, the ACK-wait table and the eviction queues and admitted in that same cycle.
+3. Each cycle the table admits one candidate, an entry with an empty dependency row whose line is held neither by an open grant in the ACK-wait table nor by a queued eviction, when a slot is free and the snoop filter can take a lookup. The oldest such candidate goes first. Admission sends the request to its slot and its lookup to the snoop filter in the same cycle, both from flops. The I/O port holds at most 4 slots at a time, because an I/O slot can wait without bound for IORSP credits and the caches must still make progress meanwhile. When a port's FIFO is empty, its header goes from the port register straight into its entry and, if no older candidate waits, is compared with the other entries, the ACK-wait table and the eviction queues and admitted in that same cycle.
 4. The slot acts on the lookup's result as the interface specification's Coherence table says. It asks the snoop sequencers of the target caches for snoops, asks the memory port for a read, or both. Snoop data and read data go into the slot's line buffer, which was reserved with the slot, so SRSP flits and R beats always sink.
 5. Once every response is in, the slot pushes its delta to the snoop filter, sends its answer and, where needed, its memory write. It then ends. A Fill or UpgradeGrant leaves the line in the ACK-wait table (24 entries, matched by cache and line) until the ACK arrives, and the table entry is freed. An ACK that arrives before its slot has ended is matched against the slot and needs no ACK-wait entry.
 

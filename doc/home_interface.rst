@@ -132,7 +132,7 @@ Field           Bits   Meaning
 
 ReadData is 8 flits in beat order, not necessarily back to back. Comp is one flit. A transaction ID may be reused once its answer has arrived. A ReadOnce returns the line as it is at the home's point of serialization and records no copy. A WriteUnique invalidates every cached copy, merges its bytes into the current line and writes the line to memory. Comp is sent once the merged line has left on the W channel. Every later request to the line waits for that write's B response before it reads memory, so any request that the home accepts after Comp sees the written bytes.
 
-The home performs the I/O requests to one line in the order in which it accepts them. Requests to different lines are unordered. Ordered writes across lines are the job of the agent or the bridge in front of it.
+At most 4 I/O requests are carried out at a time, so an agent that holds back its IORSP credits delays only its own requests. The home performs the I/O requests to one line in the order in which it accepts them. Requests to different lines are unordered. Ordered writes across lines are the job of the agent or the bridge in front of it.
 
 Memory port
 -----------

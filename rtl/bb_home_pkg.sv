@@ -24,6 +24,7 @@ package bb_home_pkg;
   localparam int unsigned IO_FIFO_DEPTH = IO_TXNS;
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
+  localparam int unsigned IO_SLOTS = 4;
   localparam int unsigned ACK_WAITS = 24;
   localparam int unsigned ACK_WAIT_W = 5;
 

@@ -56,6 +56,7 @@ module bb_home_table
   typedef logic [TABLE_ENTRIES-1:0] entry_mask_t;
   typedef logic [PORTS-1:0] port_mask_t;
   typedef logic [CREDIT_W-1:0] credit_count_t;
+  typedef logic [SLOT_W:0] slot_count_t;
 
   // Operand of an atomic, kept for cache entries only
   typedef struct packed {
@@ -204,6 +205,8 @@ module bb_home_table
 
   // Slots
   slot_mask_t                          busy_q;
+  slot_count_t                         io_slots;
+  logic                                io_room;
   table_id_t       [        SLOTS-1:0] slot_entry_q;
   port_id_t        [        SLOTS-1:0] slot_port_q;
   line_addr_t      [        SLOTS-1:0] slot_line_q;
@@ -321,7 +324,20 @@ module bb_home_table
   end
 
   assign enter_ready = enter_same_line == '0 &&
-      (enter_kind != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i);
+      (enter_kind != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) &&
+      (!(enter_kind inside {KIND_READ_ONCE, KIND_WRITE_UNIQUE}) || io_room);
+
+  // Keep slots for the caches
+  // The I/O port holds at most IO_SLOTS slots, because an I/O slot can wait without bound for
+  // IORSP credits, and the caches must still make progress while it does.
+  always_comb begin
+    io_slots = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      io_slots = io_slots + slot_count_t'(busy_q[s] && slot_port_q[s] == IO_PORT);
+    end
+  end
+
+  assign io_room = io_slots < slot_count_t'(IO_SLOTS);
 
   // Locks held by queued evictions
   assign query_line[QUERY_OLD] = addr_line(addr_q[old_pick]);
@@ -351,7 +367,8 @@ module bb_home_table
       assign port = IO_PORT;
     end
     assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !port_reset[port] &&
-        (kind_q[e] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i);
+        (kind_q[e] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) &&
+        (e < CACHE_ENTRIES || io_room);
     assign entry_reset[e] = port_reset[port];
   end
 
