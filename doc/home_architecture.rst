@@ -103,7 +103,7 @@ The slot holds back the last flit of its answer until its memory write has left 
 Eviction path
 -------------
 
-Each cache has a header FIFO of 8 and an eviction queue of 4. A WriteBackDirty moves from the FIFO into the queue once its eight data flits are in the port's staging buffer, and an EvictClean moves at once. Each gets its EvictAck in the cycle it enters the queue. Queued entries are shown to the request table, the slots and the memory port until their delta has been applied. The queues drain round robin into the snoop filter, one delta per cycle. A WriteBackDirty from a cache that is still recorded then enters the decided-write queue, and one from a cache that is no longer recorded is discarded and its staging freed. A full queue holds its FIFO, so a slow drain holds back REQ credits but never an acknowledgement of a message already taken.
+Each cache has a header FIFO of 8 and an eviction queue of 4. A WriteBackDirty moves from the FIFO into the queue once its eight data flits are in the port's staging buffer, and an EvictClean moves at once. Each gets its EvictAck in the cycle it enters the queue. Queued entries are shown to the request table, the slots and the memory port until their delta has been applied. The queues drain round robin into the snoop filter, one delta per cycle. A WriteBackDirty from a cache that is still recorded then enters the decided-write queue, and one from a cache that is no longer recorded is discarded and its staging freed. A full queue holds its FIFO, so a slow drain holds back REQ credits but never an acknowledgement of a message already taken. A Detach at the head of the FIFO marks its cache detached at once, so its snoop sequencer sends nothing more and answers every waiting snoop Invalid, and the DetachAck leaves once the sequencer has no snoop outstanding.
 
 Memory port
 -----------

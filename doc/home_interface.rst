@@ -89,7 +89,7 @@ ReadUnique, Upgrade and AtomicUncached
 record no copy after an error fill                        the requester is not added to the snoop filter when the memory read fails
 never block SNP or SRSP behind REQ                        snoops leave from per-cache sequencers and every SRSP flit sinks into a line buffer reserved with the transaction
 never snoop a detached cache, forget it on Attach         a detached cache's presence bits are masked at every lookup and its queued snoops end as answered Invalid
-take a snoop response that crosses a Detach               the response is taken as usual
+take a snoop response that crosses a Detach               the response is taken as usual, and the DetachAck waits for it, so the cache never stops its clock with a snoop unanswered
 AtomicUncached: snoop every holder, operate, AtomicData   see Coherence below
 ========================================================= ====================================================================================
 

@@ -87,6 +87,7 @@ module bb_home
   logic                              io_reset;
   logic            [     CACHES-1:0] evict_detached;
   logic            [     CACHES-1:0] evict_scrubbing;
+  cache_mask_t                       eng_evict_snoop_busy;
 
   // Request headers
   logic            [     CACHES-1:0] cport_tbl_req_valid;
@@ -383,6 +384,7 @@ module bb_home
       .mem_eng_wdata_slot_i      (mem_eng_wdata_slot),
       .mem_eng_wdata_beat_i      (mem_eng_wdata_beat),
       .eng_mem_wdata_o           (eng_mem_wdata),
+      .eng_evict_snoop_busy_o    (eng_evict_snoop_busy),
       .eng_regs_busy_o           (eng_regs_busy),
       .eng_regs_events_o         (eng_regs_events),
       .eng_regs_protocol_error_o (eng_regs_protocol_error)
@@ -413,6 +415,7 @@ module bb_home
       .evict_mem_write_valid_o    (evict_mem_write_valid),
       .evict_mem_write_o          (evict_mem_write),
       .evict_detached_o           (evict_detached),
+      .eng_evict_snoop_busy_i     (eng_evict_snoop_busy),
       .evict_scrubbing_o          (evict_scrubbing),
       .evict_regs_events_o        (evict_regs_events),
       .evict_regs_protocol_error_o(evict_regs_protocol_error)

@@ -67,6 +67,7 @@ module bb_home_engine
     // Registers
     output slot_mask_t                  eng_dir_hold_valid_o,
     output line_addr_t      [SLOTS-1:0] eng_dir_hold_line_o,
+    output cache_mask_t                 eng_evict_snoop_busy_o,
     output logic                        eng_regs_busy_o,
     output engine_events_t              eng_regs_events_o,
     output protocol_error_t             eng_regs_protocol_error_o
@@ -300,7 +301,8 @@ module bb_home_engine
         .rsp_slot_o      (seq_rsp_slot[c]),
         .rsp_o           (seq_rsp[c]),
         .rsp_kill_o      (seq_rsp_kill[c]),
-        .protocol_error_o(seq_protocol_error[c])
+        .protocol_error_o(seq_protocol_error[c]),
+        .busy_o          (eng_evict_snoop_busy_o[c])
     );
   end
 

@@ -40,6 +40,7 @@ module bb_home_evict
 
     // Membership, events and errors
     output logic            [CACHES-1:0] evict_detached_o,
+    input  logic            [CACHES-1:0] eng_evict_snoop_busy_i,
     output logic            [CACHES-1:0] evict_scrubbing_o,
     output evict_events_t                evict_regs_events_o,
     output protocol_error_t              evict_regs_protocol_error_o
@@ -135,7 +136,8 @@ module bb_home_evict
       unique case (head[cache].msg)
         EVMSG_WRITEBACK: head_go[cache] = queue_free[cache] && cport_evict_stage_full_i[cache];
         EVMSG_EVICT_CLEAN: head_go[cache] = queue_free[cache];
-        EVMSG_DETACH: head_go[cache] = 1'b1;
+        // DetachAck waits for the answer of a snoop sent before the cache was marked detached
+        EVMSG_DETACH: head_go[cache] = !eng_evict_snoop_busy_i[cache];
         // Attach is acknowledged at once because no scrub walk runs yet
         EVMSG_ATTACH: head_go[cache] = 1'b1;
       endcase
@@ -226,7 +228,7 @@ module bb_home_evict
       for (int unsigned cache = 0; cache < CACHES; cache++) begin
         if (cport_reset_i[cache]) begin
           detached_q[cache] <= 1'b1;
-        end else if (fifo_pop[cache] && (head[cache].msg == EVMSG_DETACH)) begin
+        end else if ((fifo_count_q[cache] != '0) && (head[cache].msg == EVMSG_DETACH)) begin
           detached_q[cache] <= 1'b1;
         end else if (fifo_pop[cache] && (head[cache].msg == EVMSG_ATTACH)) begin
           detached_q[cache] <= 1'b0;

@@ -29,7 +29,10 @@ module bb_home_snoop_seq
     output slot_id_t   rsp_slot_o,
     output srsp_flit_t rsp_o,
     output logic       rsp_kill_o,
-    output logic       protocol_error_o
+    output logic       protocol_error_o,
+
+    // A snoop is outstanding or waiting
+    output logic busy_o
 );
 
   localparam int unsigned COUNT_W = SLOT_W + 1;
@@ -56,6 +59,8 @@ module bb_home_snoop_seq
   logic                     skip_answer;
   srsp_flit_t               fixed;
   logic                     misfit;
+
+  assign busy_o      = open_q || (count_q != '0);
 
   // Serve the oldest waiting slot, or a new one straight away
   assign queued      = count_q != '0;
