@@ -130,19 +130,19 @@ module bb_home_snoop_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
-      slot_q <= '0;
-      line_q <= '0;
-      msg_q  <= SNP_SHARED;
-    end else begin
-      if ((match && srsp_i.last) || kill) begin
-        open_q <= 1'b0;
-      end
-      if (send) begin
-        open_q <= 1'b1;
-        slot_q <= head_slot;
-        line_q <= slot_line_i[head_slot];
-        msg_q  <= slot_msg_i[head_slot];
-      end
+    end else if (send) begin
+      open_q <= 1'b1;
+    end else if ((match && srsp_i.last) || kill) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  // Slot, line and kind of the open snoop, read only while it is open
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      slot_q <= head_slot;
+      line_q <= slot_line_i[head_slot];
+      msg_q  <= slot_msg_i[head_slot];
     end
   end
 
