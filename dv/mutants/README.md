@@ -12,6 +12,13 @@ dv/mutants/draw.sh --add 2 1
 
 This appends two control and one data line that are not in the table yet. Existing rows are never rewritten.
 
+The L1D and the home node draw their lines separately, each from its own units and with its own byte stream, into the same table. Name the block with `--block home` (the L1D is the default):
+
+```
+dv/mutants/draw.sh --block home            # the home's first draw of 30 lines
+dv/mutants/draw.sh --block home --add 0 3  # three more data lines of the home
+```
+
 | Fault | Change |
 |---|---|
 | negate | A condition or boolean assignment is inverted |
@@ -39,7 +46,7 @@ A line is stuck at 0 or 1 only when no other fault applies to it. Among the othe
 | kind, test, build, seed | The test that must kill the mutant, as in `dv/tests/list` |
 | status | `open`, `equivalent` with the eqy or mcy run that proves it, or `waived:` with a reason |
 
-A row is removed only when its mutant does not build or its line is gone. When edits above a line have moved it, `run.sh` applies the row to the nearest line with the same text. When a module is split and the line moves unchanged into a new file, the row's file and line columns are updated to follow it. At most two rows can be waived.
+A row is removed only when its mutant does not build or its line is gone. When edits above a line have moved it, `run.sh` applies the row to the nearest line with the same text. When a module is split and the line moves unchanged into a new file, the row's file and line columns are updated to follow it. When the test that the draw picked for a row cannot reach its line (an I/O line given a test without I/O traffic, for example), the row names the test that reaches it instead. At most two rows can be waived.
 
 ## Running mutants
 
