@@ -1,5 +1,5 @@
-Bushbaby-L1D design review
-==========================
+Bushbaby design review
+======================
 
 The architecture plan was reviewed before its RTL was written, by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults that they could show with a failing case. Each finding was fixed in the plan or in the home obligations, and each names the test or run that covers it, which would fail on the old plan. You can find the fixes in the *Bushbaby-L1D interface specification* and the *Bushbaby-L1D architecture*.
 
@@ -339,4 +339,110 @@ These directed-random tests drive the concurrent activities of the block togethe
      - passes
    * - ``release_dirty_conflicts``
      - 4 to 8 back-to-back misses into a set of 4 dirty lines, some of them left in O by a peer's read, with peers asking for those lines 0 to 60 cycles later and REQ credits held in some rounds
+     - passes
+
+Home node review
+----------------
+
+The home node's documents were reviewed by a reviewer who had no part in the design and read only the requirements and the specifications. The Murphi models, the proofs and the random tests found further cases while the RTL was brought up. The first seven rows were found by the models, the proofs and the tests, the rest by the review. Each row gives the case, the fix and the test or run that covers it, and the Status column gives the result of the last ``make test`` run, or of ``make model`` and ``make formal`` where those cover the row. The *Home node protocol model* lists the cases that the protocol model found in the endpoint reset, Detach and Attach handling, which is not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 1
+     - A slot removed the snooped caches from the snoop filter at its lookup. A cache that had sent a WriteBackDirty of the line before it saw the snoop then found itself unrecorded when the writeback was applied, so the writeback was discarded, while the cache answered the snoop Invalid from an empty victim entry. The requester was filled from stale memory.
+     - data corruption
+     - A delta removes a snooped cache only after that cache has started its answer.
+     - ``race_writeback_snoop_removal`` (WriteBackDirty from M and EvictClean from E, 28 offsets), ``random`` seeds
+     - passes
+   * - 2
+     - A lookup found a cache as the only holder, and that cache's EvictClean emptied the entry before the slot's grant was recorded. The way was freed, the slot's delta found no way, and the new owner was never recorded.
+     - data corruption
+     - The engine shows the snoop filter the lines its slots will add a holder to, and an eviction that empties such a line leaves its way reserved. The pipeline model found the same case.
+     - ``race_evict_last_holder`` (40 offsets), the pipeline model's copy with the rule turned off
+     - passes
+   * - 3
+     - A requester reused its transaction ID right after its answer while the slot still waited for its memory write. The table still held the ID's entry and dropped the new request as a duplicate.
+     - hang
+     - The last flit of an answer waits until the memory write has left on W, the deltas are applied and the ACK-wait table has room, so the slot ends in the next cycle.
+     - ``txn_reuse_after_answer`` (ReadShared from InvalidData, AtomicUncached, WriteUnique and ReadOnce, with W held)
+     - passes
+   * - 4
+     - The ACK of a Fill arrived while the slot still wrote memory. It matched no ACK-wait entry, and the entry that the slot then took was never freed, so the line stayed locked.
+     - deadlock
+     - An ACK that matches a busy slot by cache and line is taken by the slot, which then ends without an ACK-wait entry. Found by the pipeline model.
+     - the pipeline model's copy with the rule turned off, ``random_held_acks``
+     - passes
+   * - 5
+     - A header that entered the table in the cycle in which the last request of its line ended recorded a dependency on that request that was never cleared.
+     - hang
+     - The dependency row of an entering header leaves out the entries that end in that cycle. Found by the pipeline model.
+     - the pipeline model's copy with the rule turned off
+     - passes
+   * - 6
+     - A slot pushed its memory write before its delta. A WriteBackDirty of the line that entered its eviction queue in that cycle, one cycle before the queue shows it, was applied ahead of the slot's delta, found its cache still recorded and was written after the slot's merged line.
+     - data corruption
+     - A slot pushes its memory write only after its delta, and engine deltas go ahead of eviction deltas.
+     - ``random_io_mix`` seed 47 (kept in the list as seed 3 of the variant's soak), ``writeback_crossing_merge``
+     - passes
+   * - 7
+     - A writeback line kept through an endpoint reset and freed in the first cycle of the next link session lost its 8 REQ credits, because the returns of that cycle were not counted.
+     - lost credits
+     - The freed line's credits are counted from the first cycle of a session. Found by the cache port proof.
+     - ``make formal`` (``bb_home_cache_port``, unbounded)
+     - passes
+   * - 8
+     - A memory error on a later beat of a Fill that streams from memory leaves the earlier flits sent without ``err``, so the Fill cannot carry one error flag on every flit.
+     - data corruption with a memory that reports errors late
+     - A Fill takes the errors of the beats that have arrived when its first flit leaves, so a Fill sent from the line buffer carries the error of any beat. A streamed Fill leaves with its first beat, so a later error only sets ERROR.MEM_READ, and the *Bushbaby home node interface specification* asks for a memory that fails a burst from its first beat. Not fixed for the streamed Fill.
+     - ``read_error_beat`` (error on beat 0 of a streamed Fill, on beat 5 of a streamed Fill, on beat 0 of a Fill from the line buffer), ``read_error_late_buffered`` (error on beat 5 of a Fill from the line buffer, which the first version of the fix missed)
+     - passes; the streamed case is open and listed in the README
+   * - 9
+     - DetachAck could leave while a snoop sent before the Detach was still unanswered, and the cache may stop its clock on DetachAck.
+     - deadlock
+     - A Detach at the head of the eviction FIFO marks its cache detached at once, and DetachAck waits until the cache's snoop sequencer has nothing outstanding.
+     - ``detach_snoop_cross`` (58 answer delays, before and after the Detach reaches the home), and a check in every test that no DetachAck arrives while a snoop is unanswered
+     - passes
+   * - 10
+     - When every way of a set is taken by lines that no cache evicts, a request that needs an entry in that set waits for ever.
+     - hang
+     - Back-invalidation of the least recently allocated way, not yet built. The request gives up its slot and retries, so other lines go on.
+     - ``random_set_conflict`` (a set full for about half of each run, no hang while caches evict)
+     - open, listed in the README
+   * - 11
+     - With one IORSP credit and a stalled I/O agent, 8 ReadOnce requests could hold every slot while they waited for credits, and the caches could not proceed.
+     - deadlock
+     - The I/O port holds at most 4 slots.
+     - ``io_credit_starve`` (IORSP credits held for 200 cycles with five I/O requests waiting, the caches still filling)
+     - passes
+   * - 12
+     - The ACK-wait table could be full when a slot ended, and the text did not say what then happens to a reused transaction ID.
+     - hang
+     - The last flit of a Fill or UpgradeGrant waits until the ACK-wait table has room for every slot, so the slot always ends in the next cycle (row 3).
+     - ``random_held_acks``
+     - passes
+   * - 13
+     - The documents did not say how a reserved way is released after an error fill, whether a failed read of a partial WriteUnique or an AtomicUncached writes memory, whether eviction deltas see the detached mask, or that a forwarded way's tag is compared again.
+     - documentation gap
+     - The error answer's delta removes the requester and frees a reserved way, nothing is written after a failed read, eviction deltas are never masked, and D2 compares forwarded tags again. All are now stated.
+     - ``mem_read_error``, ``read_error_beat``, ``atomic``
+     - passes
+   * - 14
+     - The REQ to AR and REQ to SNP budgets of 6 cycles assumed a bypass of the table's FIFO that the documents did not describe, and three targets were given without their conditions.
+     - target miss in the documents
+     - The bypass and the admission order are now described, and the targets name their conditions.
+     - ``latency_req_ar``, ``latency_snoop``
+     - passes
+   * - 15
+     - The outcome table said that a request and an eviction of one line from one cache cannot meet, and gave only one order of a writeback crossing a snoop.
+     - documentation gap
+     - Both rows now give every order.
+     - ``writeback_crossing``, ``race_writeback_snoop_removal``
      - passes

@@ -144,7 +144,7 @@ The memory port is an AXI4 manager with a 40-bit address, 64-bit data and 4-bit 
 * A read of a line is not issued while a write of that line is queued, in progress or waiting for its B response, and a second write of a line follows the first in order. Writes of one line therefore reach memory in decision order, and a read sees the last decided write.
 * Memory is read only when the snoop filter says that memory is current, or once the owner has answered without data. It is never read speculatively.
 
-An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill (every flit with ``err`` set and zero data), an error ReadData, an error AtomicData or an error Comp. No copy is recorded for the requester, the ACK of an error Fill is still awaited, and nothing is written to memory for a failed AtomicUncached or WriteUnique. A Fill that streams from memory takes its error from the first R beat, because its first flits leave before the later beats arrive. An error on a later beat of such a Fill sets ERROR.MEM_READ, but the Fill goes out without ``err`` and with the data as read, so you must use a memory that reports a failed read on the first beat of the burst (see the README's known issues). A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
+An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill (every flit with ``err`` set and zero data), an error ReadData, an error AtomicData or an error Comp. No copy is recorded for the requester, the ACK of an error Fill is still awaited, and nothing is written to memory for a failed AtomicUncached or WriteUnique. A Fill takes its error from the R beats that have arrived when its first flit leaves, and every flit of it then carries that error. A Fill that streams from memory sends its first flit with the first R beat, so an error on a later beat of such a Fill sets ERROR.MEM_READ, but the Fill goes out without ``err`` and with the data as read. You must therefore use a memory that reports a failed read on the first beat of the burst (see the README's known issues). A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
 
 Coherence
 ---------

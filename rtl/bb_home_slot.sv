@@ -310,8 +310,11 @@ module bb_home_slot
     end
   end
 
-  // A Fill takes the error of its first R beat, so streamed flits agree
-  assign first_error  = rdata_valid_i && !read_seen_q && rdata_i.err && (answer_q == ANS_FILL);
+  // A Fill takes the errors of the R beats that arrive before its first flit leaves, and keeps
+  // that error for every flit, so all its flits agree. A streamed Fill sends its first flit with
+  // the first beat, so only that beat's error counts there.
+  assign first_error = rdata_valid_i && rdata_i.err && !err_q && (answer_q == ANS_FILL) &&
+                       (sent_q == '0);
 
   assign answer_taken = dat_grant_i || dat_drop_i || io_grant_i || io_drop_i;
 
@@ -456,10 +459,8 @@ module bb_home_slot
       if (rdata_i.last) begin
         read_wait_d = 1'b0;
       end
-      if (answer_q != ANS_FILL) begin
+      if ((answer_q != ANS_FILL) || (sent_q == '0)) begin
         err_d = err_q || rdata_i.err;
-      end else if (!read_seen_q) begin
-        err_d = rdata_i.err;
       end
     end
 
@@ -727,7 +728,7 @@ module bb_home_slot
     dat_o.err   = err_q;
     case (answer_q)
       ANS_FILL: begin
-        dat_req_o  = fill_open && (fill_ready != '0) && (!last_flit || tail_clear);
+        dat_req_o  = fill_open && (fill_ready != '0) && (!last_flit || tail_clear) && !first_error;
         dat_o.msg  = DAT_FILL;
         dat_o.beat = fill_beat;
         dat_o.data = err_q ? '0 : buffer_q[fill_beat];
@@ -749,7 +750,7 @@ module bb_home_slot
   end
 
   // Fill beat straight from the R channel
-  assign fwd_err = read_seen_q ? err_q : rdata_i.err;
+  assign fwd_err = (sent_q == '0) ? (err_q || rdata_i.err) : err_q;
 
   always_comb begin
     fwd_valid_o = rdata_valid_i && (answer_q == ANS_FILL) && fill_open && !snoop_data_q &&

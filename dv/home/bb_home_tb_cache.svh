@@ -152,6 +152,7 @@ class cache_agent;
   // Directed-test hooks
   bit                   evict_on_snoop[line_addr_t];
   bit                   hold_on_snoop[line_addr_t];
+  bit [511:0]           expected_fill[line_addr_t];
   int unsigned          snoop_delay_fixed;
   bit                   hold_acks;
   int                   forced_txn = -1;
@@ -275,6 +276,7 @@ class cache_agent;
     data.delete();
     evict_on_snoop.delete();
     hold_on_snoop.delete();
+    expected_fill.delete();
     random_enabled = 1'b0;
     stream_enabled = 1'b0;
     stream_left = 0;
@@ -485,7 +487,14 @@ class cache_agent;
         tb_log::check(entry.state == ST_E || entry.state == ST_M, $sformatf(
                       "cache %0d: %s of %h granted %s", port, entry.msg.name(), entry.line,
                       state_name(entry.state)));
-      model.check_fill(port, entry.line, entry.data, "Fill");
+      // A Fill whose memory read failed on a later beat carries the data as read
+      if (expected_fill.exists(entry.line)) begin
+        tb_log::check(entry.data == expected_fill[entry.line], $sformatf(
+                      "cache %0d: Fill of %h does not carry the data as read", port, entry.line));
+        expected_fill.delete(entry.line);
+      end else begin
+        model.check_fill(port, entry.line, entry.data, "Fill");
+      end
       data[entry.line] = entry.data;
       set_line(entry.line, entry.state == ST_S ? ST_S : entry.state == ST_M ? ST_M : ST_E, "Fill");
       if (op.kind == OP_STORE) do_store(entry.line, op.dword);
@@ -572,6 +581,8 @@ class cache_agent;
       tb_log::fail($sformatf("cache %0d: unexpected %s txn %0d", port, flit.msg.name(), flit.txn));
       return;
     end
+    tb_log::check(!(detach && snoop_active), $sformatf(
+                  "cache %0d: DetachAck while the snoop of %h is unanswered", port, snoop_active ? snoop.line : '0));
     power_busy = 1'b0;
     if (detach) begin
       detached = 1'b1;

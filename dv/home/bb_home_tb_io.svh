@@ -48,6 +48,10 @@ class io_agent;
   int unsigned          reads_done;
   int unsigned          writes_done;
   int unsigned          error_responses;
+  longint unsigned      rsp_cycles[$];
+
+  // Directed-test hook: no IORSP credit is returned before this cycle
+  longint unsigned      rsp_hold_until;
 
   function new(virtual bb_home_tb_if vif, home_tb_config cfg, tb_rng rng, ref_model model);
     this.vif = vif;
@@ -64,6 +68,7 @@ class io_agent;
     home_rsp_credits = 0;
     rsp_returns.delete();
     first_credit_at = 0;
+    rsp_hold_until = 0;
   endfunction
 
   // Lose every request with the home's reset
@@ -162,6 +167,7 @@ class io_agent;
     tb_log::progress();
     tb_log::trace($sformatf("IORSP %s txn %0d beat %0d err %0d", flit.msg.name(), flit.txn, flit.beat, flit.err));
     tb_log::check(home_rsp_credits != 0, "IORSP flit without a credit");
+    rsp_cycles.push_back(now);
     if (home_rsp_credits != 0) home_rsp_credits--;
     rsp_returns.push_back(now + 1 + rng.below(cfg.iorsp_credit_delay + 1));
     request = open[flit.txn];
@@ -285,7 +291,7 @@ class io_agent;
       initial_returned = 1'b1;
       repeat (cfg.iorsp_credits) rsp_returns.push_back(now);
     end
-    foreach (rsp_returns[i]) if (rsp_returns[i] <= now) begin
+    if (now >= rsp_hold_until) foreach (rsp_returns[i]) if (rsp_returns[i] <= now) begin
       rsp_returns.delete(i);
       vif.io_rsp_credit = 1'b1;
       home_rsp_credits++;

@@ -5,6 +5,7 @@ class read_burst;
   line_addr_t      line;
   bit [511:0]      data;
   bit [1:0]        resp;
+  bit [7:0]        error_beats;
   longint unsigned ready_at;
   longint unsigned accepted;
   int unsigned     beat;
@@ -24,6 +25,7 @@ class error_range;
   line_addr_t first;
   line_addr_t last;
   bit [1:0]   resp;
+  bit [7:0]   beats = 8'hFF;
 endclass
 
 class axi_memory;
@@ -81,6 +83,12 @@ class axi_memory;
     read_errors.push_back(range);
   endfunction
 
+  // Fail only the R beats whose bits are set in the mask
+  function void add_read_error_beats(line_addr_t line, bit [7:0] beats, bit [1:0] resp);
+    add_read_error(line, line, resp);
+    read_errors[$].beats = beats;
+  endfunction
+
   function void add_write_error(line_addr_t first, line_addr_t last, bit [1:0] resp);
     error_range range;
     range = new();
@@ -93,6 +101,16 @@ class axi_memory;
   function bit [1:0] response(error_range ranges[$], line_addr_t line);
     foreach (ranges[i]) if (line >= ranges[i].first && line <= ranges[i].last) return ranges[i].resp;
     return AXI_RESP_OKAY;
+  endfunction
+
+  function bit [7:0] error_beats(error_range ranges[$], line_addr_t line);
+    foreach (ranges[i]) if (line >= ranges[i].first && line <= ranges[i].last) return ranges[i].beats;
+    return 8'h00;
+  endfunction
+
+  // Value driven on a failed R beat
+  static function bit [63:0] error_data(int unsigned beat);
+    return 64'hDEAD_0000_0000_0000 | 64'(beat);
   endfunction
 
   // Drop every burst in flight when the home is reset. Writes whose address and data were
@@ -184,6 +202,7 @@ class axi_memory;
       burst.line = line;
       burst.data = read_line(line);
       burst.resp = response(read_errors, line);
+      burst.error_beats = burst.resp == AXI_RESP_OKAY ? 8'h00 : error_beats(read_errors, line);
       burst.accepted = now;
       burst.ready_at = now + rng.range(cfg.read_latency_min, cfg.read_latency_max);
       reads.push_back(burst);
@@ -298,9 +317,9 @@ class axi_memory;
       r_beat_index.push_back(dword_t'(r_current.beat));
       vif.r_valid = 1'b1;
       vif.r.id = r_current.id;
-      vif.r.data = r_current.resp == AXI_RESP_OKAY ? r_current.data[r_current.beat*64+:64] :
-                   64'hDEAD_0000_0000_0000 | 64'(r_current.beat);
-      vif.r.resp = r_current.resp;
+      vif.r.data = r_current.error_beats[r_current.beat] ? error_data(r_current.beat) :
+                   r_current.data[r_current.beat*64+:64];
+      vif.r.resp = r_current.error_beats[r_current.beat] ? r_current.resp : AXI_RESP_OKAY;
       vif.r.last = r_current.beat == DWORDS - 1;
     end
 

@@ -70,6 +70,10 @@ class test_runner;
       "txn_reuse_after_answer": txn_reuse_after_answer();
       "home_reset_traffic": home_reset_traffic();
       "writeback_crossing_merge": writeback_crossing_merge();
+      "io_credit_starve": io_credit_starve();
+      "read_error_beat": read_error_beat();
+      "read_error_late_buffered": read_error_late_buffered();
+      "detach_snoop_cross": detach_snoop_cross();
       "random", "random_backpressure", "random_slow_memory", "random_fast_memory",
           "random_set_conflict", "random_held_acks": random_traffic(1'b0, 1'b0);
       "random_atomic": random_traffic(1'b1, 1'b0);
@@ -137,6 +141,7 @@ class test_runner;
         cfg.io_rate_percent = 25;
         cfg.ack_hold_percent = 20;
       end
+      "io_credit_starve": cfg.iorsp_credits = 3;
       "txn_reuse_after_answer": begin
         cfg.write_latency_min = 30;
         cfg.write_latency_max = 30;
@@ -1324,6 +1329,287 @@ class test_runner;
     env.io.random_enabled = 1'b1;
     env.wait_cycles(4000);
     tb_log::info($sformatf("%0d stores in all", env.model.stores));
+    env.drain_and_check();
+  endtask
+
+  function int unsigned total_fills();
+    int unsigned count;
+    count = 0;
+    foreach (env.caches[c]) count += env.caches[c].fills;
+    return count;
+  endfunction
+
+  // The I/O agent holds back its IORSP credits for 200 cycles while four ReadOnce requests and
+  // a WriteUnique wait for them, and the caches run random traffic on other lines meanwhile.
+  task io_credit_starve();
+    line_addr_t      pool[$];
+    line_addr_t      lines[$];
+    io_request       reads[$];
+    io_request       write;
+    bit [511:0]      data;
+    int unsigned     fills_before;
+    int unsigned     fills_during;
+    int unsigned     flits_before;
+    int unsigned     flits_during;
+    int unsigned     open_at_release;
+    longint unsigned release_at;
+
+    // Start the cache traffic on a pool of its own
+    repeat (16) pool.push_back(fresh_line());
+    foreach (env.caches[c]) begin
+      env.caches[c].pool = pool;
+      env.caches[c].random_enabled = 1'b1;
+    end
+    env.wait_cycles(300);
+
+    // Hold the credits and send the I/O requests back to back
+    repeat (5) lines.push_back(fresh_line());
+    for (int i = 0; i < 8; i++) data[i*64+:64] = line_values::fresh();
+    fills_before = total_fills();
+    flits_before = env.io.rsp_cycles.size();
+    release_at = env.now + 200;
+    env.io.rsp_hold_until = release_at;
+    for (int i = 0; i < 4; i++) reads.push_back(env.io.read_once(lines[i]));
+    write = env.io.write_unique(lines[4], data, '1);
+    while (env.now < release_at) @(negedge vif.clk);
+
+    // Check that the caches kept going and the I/O port stayed within its credits
+    fills_during = total_fills() - fills_before;
+    flits_during = env.io.rsp_cycles.size() - flits_before;
+    open_at_release = 0;
+    foreach (reads[i]) if (!reads[i].done) open_at_release++;
+    if (!write.done) open_at_release++;
+    tb_log::info($sformatf("credit hold: %0d cache fills, %0d IORSP flits, %0d I/O requests open at the release",
+                 fills_during, flits_during, open_at_release));
+    tb_log::check(flits_during <= cfg.iorsp_credits, $sformatf(
+                  "%0d IORSP flits during the hold with %0d credits", flits_during, cfg.iorsp_credits));
+    // Three credits can carry the Comp but no whole ReadData
+    tb_log::check(open_at_release >= 4, $sformatf("only %0d I/O requests waited for credits", open_at_release));
+    tb_log::check(fills_during >= 16, $sformatf("only %0d cache fills while the I/O port was starved",
+                  fills_during));
+
+    // Check every answer once the credits come back
+    foreach (reads[i]) begin
+      env.wait_io(reads[i]);
+      tb_log::check(!reads[i].err && reads[i].beats == DWORDS &&
+                    reads[i].rdata == env.memory.read_line(lines[i]), $sformatf(
+                    "ReadOnce of %h after the credit hold: err %0d, %0d beats, data %s", lines[i],
+                    reads[i].err, reads[i].beats,
+                    reads[i].rdata == env.memory.read_line(lines[i]) ? "as in memory" : "differs"));
+    end
+    env.wait_io(write);
+    tb_log::check(!write.err, "WriteUnique after the credit hold answered with err");
+    env.stop_random();
+    env.settle();
+    tb_log::check(env.memory.read_line(lines[4]) == data, "WriteUnique data not in memory");
+    env.drain_and_check();
+  endtask
+
+  // Check the Fill flits of one request: eight beats, each once, all with the same err
+  function void check_fill_flits(int cache, int from, bit expect_err, string what);
+    txn_id_t     txn;
+    bit [7:0]    beats;
+    int unsigned count;
+    int unsigned errors;
+    txn = env.caches[cache].requests[$].txn;
+    beats = '0;
+    count = 0;
+    errors = 0;
+    for (int i = from; i < env.caches[cache].dat_log.size(); i++) begin
+      dat_flit_t flit;
+      flit = env.caches[cache].dat_log[i];
+      if (flit.msg != DAT_FILL || flit.txn != txn) continue;
+      count++;
+      beats[flit.beat] = 1'b1;
+      if (flit.err) begin
+        errors++;
+        tb_log::check(flit.data == 0, $sformatf("%s: error Fill beat %0d with data", what, flit.beat));
+      end
+    end
+    tb_log::check(count == DWORDS && beats == 8'hFF && errors == (expect_err ? DWORDS : 0), $sformatf(
+                  "%s: %0d Fill flits, beats %b, %0d with err, expected 8 with err %0d", what, count,
+                  beats, errors, expect_err));
+  endfunction
+
+  // Read ERROR after the traffic has settled, expect MEM_READ, then clear it
+  task expect_mem_read_error(string what);
+    bit [31:0] value;
+    bit        error;
+    env.wait_quiet();
+    env.apb_read(REG_ERROR, value, error);
+    tb_log::check(!error && value[ERROR_MEM_READ], $sformatf("%s: ERROR reads %h", what, value));
+    env.apb_write(REG_ERROR, 32'hF, error);
+    env.apb_read(REG_ERROR, value, error);
+    tb_log::check(!error && value == 0, $sformatf("%s: ERROR reads %h after the clear", what, value));
+  endtask
+
+  // R beats that fail one at a time: on beat 0 or a later beat, for a Fill streamed from memory
+  // and for one sent from the line buffer after the snoop answers.
+  task read_error_beat();
+    line_addr_t      line;
+    cache_op         result;
+    longint unsigned start;
+    int              from;
+    bit [511:0]      expected;
+
+    // Fail beat 0 of a streamed Fill
+    tb_log::info("streamed Fill, SLVERR on beat 0");
+    line = fresh_line();
+    env.memory.add_read_error_beats(line, 8'h01, AXI_RESP_SLVERR);
+    from = env.caches[0].dat_log.size();
+    do_op(0, OP_LOAD, line, result);
+    tb_log::check(result.err && env.caches[0].line_state(line) == ST_I, $sformatf(
+                  "SLVERR on beat 0: err %0d, cache 0 holds %s", result.err,
+                  state_name(env.caches[0].line_state(line))));
+    check_fill_flits(0, from, 1'b1, "SLVERR on beat 0");
+    expect_mem_read_error("SLVERR on beat 0");
+    env.memory.read_errors.delete();
+    start = env.now;
+    do_op(1, OP_STORE, line, result);
+    tb_log::check(!result.err && snoops_of(0, line, start) == 0, $sformatf(
+                  "ReadUnique after an error Fill: err %0d, %0d snoops to the failed requester", result.err,
+                  snoops_of(0, line, start)));
+
+    // Fail beat 5 of a streamed Fill, which goes out with the data as read and without err
+    tb_log::info("streamed Fill, SLVERR on beat 5");
+    line = fresh_line();
+    env.memory.add_read_error_beats(line, 8'h20, AXI_RESP_SLVERR);
+    expected = env.memory.read_line(line);
+    expected[5*64+:64] = axi_memory::error_data(5);
+    env.caches[0].expected_fill[line] = expected;
+    from = env.caches[0].dat_log.size();
+    do_op(0, OP_LOAD, line, result);
+    env.caches[0].expected_fill.delete(line);
+    tb_log::check(!result.err && result.granted == ST_E && result.fill_data == expected, $sformatf(
+                  "SLVERR on beat 5: err %0d, granted %s, data %s", result.err, state_name(result.granted),
+                  result.fill_data == expected ? "as read" : "not as read"));
+    check_fill_flits(0, from, 1'b0, "SLVERR on beat 5");
+    expect_mem_read_error("SLVERR on beat 5");
+    env.memory.read_errors.delete();
+    start = env.now;
+    do_op(1, OP_STORE, line, result);
+    tb_log::check(!result.err && snoops_of(0, line, start) == 1, $sformatf(
+                  "ReadUnique after a Fill with a late SLVERR: err %0d, %0d snoops to the holder", result.err,
+                  snoops_of(0, line, start)));
+
+    // Fail beat 0 of a Fill held in the line buffer until the sharers answer
+    buffered_error_fill(1'b0);
+    env.drain_and_check();
+  endtask
+
+  // A ReadUnique over two sharers whose answers come late, so that the whole line is in the
+  // line buffer before the Fill starts, with SLVERR on beat 0 or on beat 5.
+  task buffered_error_fill(bit late);
+    line_addr_t      line;
+    cache_op         result;
+    longint unsigned start;
+    longint unsigned first_flit;
+    int              from;
+    snoop_record     answer;
+    tb_log::info($sformatf("Fill from the line buffer, SLVERR on beat %0d", late ? 5 : 0));
+    line = fresh_line();
+    load(2, line, ST_E);
+    load(3, line, ST_S);
+    env.wait_quiet();
+    env.memory.add_read_error_beats(line, late ? 8'h20 : 8'h01, AXI_RESP_SLVERR);
+    env.caches[2].snoop_delay_fixed = 40;
+    env.caches[3].snoop_delay_fixed = 40;
+
+    // Accept the data as read should the Fill go out without err, so that only the err check fails
+    if (late) begin
+      bit [511:0] as_read;
+      as_read = env.memory.read_line(line);
+      as_read[5*64+:64] = axi_memory::error_data(5);
+      env.caches[0].expected_fill[line] = as_read;
+    end
+    from = env.caches[0].dat_log.size();
+    start = env.now;
+    do_op(0, OP_STORE, line, result);
+    env.caches[0].expected_fill.delete(line);
+    answer = snoop_since(2, line, start);
+    first_flit = 0;
+    for (int i = from; i < env.caches[0].dat_log.size(); i++)
+      if (first_flit == 0 && env.caches[0].dat_log[i].msg == DAT_FILL) first_flit = env.caches[0].dat_cycles[i];
+    tb_log::check(answer != null && first_flit > answer.last_flit, "the Fill did not wait for the snoop answers");
+    env.caches[2].snoop_delay_fixed = 0;
+    env.caches[3].snoop_delay_fixed = 0;
+    tb_log::check(result.msg == REQ_READ_UNIQUE && result.err && env.caches[0].line_state(line) == ST_I,
+                  $sformatf("buffered Fill, SLVERR on beat %0d: %s err %0d, cache 0 holds %s", late ? 5 : 0,
+                  result.msg.name(), result.err, state_name(env.caches[0].line_state(line))));
+    check_fill_flits(0, from, 1'b1, $sformatf("buffered Fill, SLVERR on beat %0d", late ? 5 : 0));
+    expect_mem_read_error($sformatf("buffered Fill, SLVERR on beat %0d", late ? 5 : 0));
+    env.memory.read_errors.delete();
+    start = env.now;
+    do_op(1, OP_STORE, line, result);
+    tb_log::check(!result.err && all_snoops(line, start) == 0, $sformatf(
+                  "ReadUnique after a buffered error Fill: err %0d, %0d snoops", result.err,
+                  all_snoops(line, start)));
+  endtask
+
+  // SLVERR on beat 5 of a Fill sent from the line buffer. Every beat is in before the first
+  // flit leaves, so the streaming exception of the Memory port section does not apply.
+  task read_error_late_buffered();
+    buffered_error_fill(1'b1);
+    env.drain_and_check();
+  endtask
+
+  // Cache 0 holds the line in E or M and holds its answer to cache 1's SnpShared, evicts the line
+  // and sends Detach after the EvictAck, then answers. The answer delay is swept so that it
+  // reaches the home both before and after the Detach.
+  task detach_snoop_cross();
+    int unsigned answers_ahead;
+    int unsigned answers_behind;
+    answers_ahead = 0;
+    answers_behind = 0;
+    for (int dirty = 0; dirty < 2; dirty++)
+      for (int delay = 1; delay <= 44; delay += delay < 24 ? 1 : 4) begin
+        line_addr_t      line;
+        cache_op         taker;
+        cache_op         power;
+        snoop_record     record;
+        longint unsigned start;
+        line = fresh_line();
+        if (dirty != 0) store(0, line);
+        else load(0, line, ST_E);
+        env.wait_quiet();
+
+        // Evict as the snoop arrives and detach once the EvictAck is in
+        env.caches[0].evict_on_snoop[line] = 1'b1;
+        env.caches[0].snoop_delay_fixed = delay;
+        start = env.now;
+        taker = op(1, OP_LOAD, line, 0);
+        while (snoop_since(0, line, start) == null && !taker.done) @(negedge vif.clk);
+        power = op(0, OP_DETACH, '0);
+        env.wait_op(taker);
+        env.wait_op(power);
+        env.caches[0].snoop_delay_fixed = 0;
+        record = snoop_since(0, line, start);
+        if (record == null) begin
+          tb_log::fail($sformatf("ReadShared of %h (delay %0d) sent no snoop to the owner", line, delay));
+        end else begin
+          tb_log::check(record.last_flit != 0 && env.caches[0].detach_ack_at > record.last_flit, $sformatf(
+                        "%h (delay %0d): snoop answered in cycle %0d, DetachAck in cycle %0d", line, delay,
+                        record.last_flit, env.caches[0].detach_ack_at));
+          if (record.last_flit < env.caches[0].detach_sent_at) answers_ahead++;
+          else answers_behind++;
+        end
+        tb_log::check(!taker.err && taker.granted == ST_E, $sformatf(
+                      "ReadShared of %h crossing a Detach (delay %0d): err %0d, granted %s", line, delay,
+                      taker.err, state_name(taker.granted)));
+
+        // Attach again and check that only cache 1 is recorded
+        power = op(0, OP_ATTACH, '0);
+        env.wait_op(power);
+        env.wait_quiet();
+        start = env.now;
+        load(2, line, ST_S);
+        tb_log::check(snoops_of(0, line, start) == 0 && snoops_of(1, line, start) == 1, $sformatf(
+                      "ReadShared of %h after the Detach (delay %0d): %0d snoops to cache 0, %0d to cache 1",
+                      line, delay, snoops_of(0, line, start), snoops_of(1, line, start)));
+      end
+    tb_log::info($sformatf("%0d snoop answers before the Detach, %0d after it", answers_ahead, answers_behind));
+    tb_log::check(answers_ahead != 0 && answers_behind != 0, "the sweep did not put the answer on both sides of the Detach");
+    check_error_register("detach_snoop_cross");
     env.drain_and_check();
   endtask
 endclass
