@@ -138,8 +138,6 @@ module bb_home_slot
   logic                     read_req_d;
   logic                     read_wait_q;
   logic                     read_wait_d;
-  logic                     read_seen_q;
-  logic                     read_seen_d;
   logic                     err_q;
   logic                     err_d;
   logic                     write_plan_q;
@@ -332,7 +330,6 @@ module bb_home_slot
     snoop_data_d   = snoop_data_q;
     read_req_d     = read_req_q;
     read_wait_d    = read_wait_q;
-    read_seen_d    = read_seen_q;
     err_d          = err_q;
     write_plan_d   = write_plan_q;
     write_pushed_d = write_pushed_q;
@@ -455,7 +452,6 @@ module bb_home_slot
       valid_d[data_beat] = 1'b1;
     end
     if (rdata_valid_i) begin
-      read_seen_d = 1'b1;
       if (rdata_i.last) begin
         read_wait_d = 1'b0;
       end
@@ -537,7 +533,6 @@ module bb_home_slot
       snoop_data_d   = 1'b0;
       read_req_d     = 1'b0;
       read_wait_d    = 1'b0;
-      read_seen_d    = 1'b0;
       err_d          = 1'b0;
       write_plan_d   = 1'b0;
       write_pushed_d = 1'b0;
@@ -579,7 +574,6 @@ module bb_home_slot
       snoop_data_q   <= 1'b0;
       read_req_q     <= 1'b0;
       read_wait_q    <= 1'b0;
-      read_seen_q    <= 1'b0;
       err_q          <= 1'b0;
       write_plan_q   <= 1'b0;
       write_pushed_q <= 1'b0;
@@ -607,7 +601,6 @@ module bb_home_slot
       snoop_data_q   <= snoop_data_d;
       read_req_q     <= read_req_d;
       read_wait_q    <= read_wait_d;
-      read_seen_q    <= read_seen_d;
       err_q          <= err_d;
       write_plan_q   <= write_plan_d;
       write_pushed_q <= write_pushed_d;
