@@ -203,8 +203,19 @@ class home_env;
     while (!op.done) @(negedge vif.clk);
   endtask
 
+  // Other traffic can keep the progress watchdog quiet, so an answer that never comes fails here
   task wait_io(io_request request);
-    while (!request.done) @(negedge vif.clk);
+    longint unsigned since;
+    since = now;
+    while (!request.done) begin
+      @(negedge vif.clk);
+      if (now - since > cfg.stall_limit) begin
+        tb_log::fail($sformatf("I/O txn %0d not answered within %0d cycles", request.txn,
+                               cfg.stall_limit));
+        stop_on_hang();
+        since = now;
+      end
+    end
   endtask
 
   // Wait until every agent and the memory have nothing in flight
