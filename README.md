@@ -1,4 +1,8 @@
-# Bushbaby-L1D
+# Bushbaby
+
+This repository holds two blocks of the memory system of a quad-core RV64 controller, each with its own top, file list, documents and tests: Bushbaby-L1D, the private L1 data cache of each core, and the Bushbaby home node, the directory home of four such caches. Both are written in SystemVerilog for IHP SG13G2 with SRAM macros and share one 80 MHz clock, the fabric package `rtl/bb_fabric_pkg.sv` and the build and test commands below.
+
+## Bushbaby-L1D
 
 Bushbaby-L1D is a private L1 data cache for an in-order RV64 core: 32 KiB, 4-way set-associative, 64-byte lines, write-back, kept coherent with MOESI over a credited five-channel fabric port. It is written in SystemVerilog for IHP SG13G2 with SRAM macros and one 80 MHz clock.
 
@@ -26,7 +30,7 @@ This is release 1.0 of the block. It has every feature listed below and no known
          REQ           SNP           SRSP          DAT           ACK
 ```
 
-## Features
+### Features of the L1D
 
 - 32 KiB, 4 ways, 128 sets, 64-byte lines; four 1024 x 64 data banks, four tag macros and four duplicate tag macros (IHP SRAM macros behind wrappers).
 - Three-stage access pipeline with way prediction: a load that hits responds in 2 cycles with a correct prediction and in 3 with a phased read.
@@ -40,18 +44,59 @@ This is release 1.0 of the block. It has every feature listed below and no known
 
 The ports, messages, registers and rules that you need to integrate or verify the block are in `doc/interface.rst`. The inside of the block is described in `doc/architecture.rst`. The register header is `sw/bb_l1d_regs.h`.
 
+## Bushbaby home node
+
+`bb_home` is the directory home for four Bushbaby-L1D caches, with one I/O port for non-caching reads and writes, an AXI4 memory port and APB registers. It serializes requests per line, keeps a 4,096-entry snoop filter that records which caches hold each line, snoops only those caches, moves lines between caches and memory, and performs the atomics of caches built without `AMO_EN`. It runs on the L1D's clock and can be used alone: each cache port is the home end of the L1D's fabric link.
+
+```
+   cache ports 0..3                                   I/O port
+         |                                               |
+ +-------v------------+                         +--------v--------+
+ | bb_home_cache_port | x4                      | bb_home_io_port |
+ +--+------------+----+                         +--------+--------+
+    | evictions  | requests, ACKs                        |
+ +--v---------+ +v---------------------------------------v+   +--------------+
+ | bb_home_   | | bb_home_table                            |   | bb_home_regs |
+ | evict      | | per-line order, locks, ACK-wait table    |   | APB, errors, |
+ |            | +-------------------+----------------------+   | counters     |
+ |            |                     |                          +--------------+
+ |            |   +-----------------v------+   +------------------------+
+ |            |-->| bb_home_dir            |<->| bb_home_engine         |
+ +-----+------+   | 512 x 8 snoop filter   |   | 8 slots, snoop         |
+       |          +------------------------+   | sequencers, answers    |
+       |                                       +-----------+------------+
+       +---------------------------+-----------------------+
+                                   |
+                          +--------v---------+
+                          | bb_home_mem      |  AXI4
+                          +------------------+
+```
+
+### Features of the home node
+
+- Four cache ports and one I/O port, each credited, with link-up handshakes.
+- Snoop filter of 512 sets by 8 ways (eight two-port SRAM macros) with a read-modify-write pipeline that takes one lookup or delta per cycle and forwards its last two writes.
+- ReadShared, ReadUnique, Upgrade, WriteBackDirty and EvictClean from four caches, with snoops only to recorded holders, one outstanding per cache, and cache-to-cache data through line buffers.
+- AtomicUncached performed at the home, I/O ReadOnce and WriteUnique with byte strobes and same-line order.
+- 8 transaction slots, a request table with one entry per (port, transaction ID) that never runs out, a 24-entry ACK-wait table.
+- Eviction queues of 4 per cache, acknowledged at entry, a separate header path and a one-line writeback staging buffer per cache port.
+- AXI4 reads and writes in decision order, with same-line hazards held back, and error responses reported as error answers and sticky errors.
+- APB registers with sticky errors, an interrupt, port status and 15 event counters (`sw/bb_home_regs.h`).
+
+Not yet built: back-invalidation of a snoop-filter way when a set is full (a request waits until a way frees), the handling of the lines and transactions of a cache whose link goes down (the lost-line checks, the scrub of its presence bits before AttachAck), and the four-cache system test with real L1Ds. The ports, messages, registers and outcomes are specified in `doc/home_interface.rst`, the inside of the block is described in `doc/home_architecture.rst`, and the register header is `sw/bb_home_regs.h`. The top is `bb_home` with the file list `rtl/bb_home.f`.
+
 ## Building and testing
 
 | Command | What it does |
 |---|---|
 | `.ci/run` | the CI entry point: installs what is missing from Debian (make, g++, python3, ccache), checks the tools, then runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants` |
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the default, `AMO_EN=0` and `SNOOP_FILTER_EN=0` builds |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the default, `AMO_EN=0` and `SNOOP_FILTER_EN=0` builds of the L1D and on `bb_home` |
 | `make elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
 | `make test` | the unit and top-level tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values, then the port-traffic comparison of gated, override and pass-through clocks (`dv/gating/run.sh`) |
 | `make coverage` | line and branch coverage of `rtl/` over the whole test list, with the exclusions of `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file |
-| `make model` | the Murphi protocol and pipeline models under rumur; `make model-full` runs the protocol model at three addresses |
+| `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file of the L1D, and of the home's cache port, request table and memory port |
+| `make model` | the Murphi protocol and pipeline models of the L1D and of the home node under rumur; `make model-full` runs the L1D protocol model at three addresses |
 | `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
 | `make synth` | synthesis on IHP SG13G2 and the flow's own post-synthesis timing, then the cell count, area and worst setup and hold slack read from the flow's reports (outside CI) |
 | `make pnr` | the layout flow from floorplan to its final report, which extracts the routed wires, then a check of the flow's reports that fails on any router DRC violation, unrouted net or negative setup or hold slack at either corner (outside CI); `SYN_TOP=<unit>` lays out one unit alone |
@@ -108,6 +153,28 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | whole block, setup and hold after the clock tree and the flow's timing repair, both corners, on the same design | no violation | 0 setup and 0 hold violations, worst setup slack +0.01 ns (slow corner), shortest clock period 12.49 ns | `make pnr`, report of the clock tree step |
 | whole block, global routing of the same design | reported | stopped unfinished after 110 minutes and 56 iterations to remove overflow. The design before the one-hot way prediction and the staged MSHR payload finished it, with a worst setup slack of −0.02 ns (one endpoint, slow corner) and no hold violation | `make pnr`, global routing step |
 
+### Home node
+
+The figures below were measured on the home node as it stands on main. Those of `make test` come from the home tests of `dv/tests/list`, each measured as the *Bushbaby home node interface specification* (Performance) defines it, and the others from the make target in the row.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| REQ flit at the input to AR valid, uncontended request to a line with no holder | at most 6 cycles | 6 | `make test` (latency_req_ar) |
+| R beat at the input to its DAT flit at the output, Fill streamed from memory | at most 2 cycles | 2 | `make test` (latency_r_dat) |
+| REQ needing snoops to the first SNP flit | at most 6 cycles | 6 | `make test` (latency_snoop) |
+| last SRSP flit with data to the first DAT flit of the Fill | at most 3 cycles | 3 | `make test` (latency_srsp_dat) |
+| EvictAck after the last flit, worst over four caches flushing at once | at most 24 cycles | 3 | `make test` (evict_ack_flush) |
+| AXI R channel busy, four caches streaming reads of distinct lines, 40-cycle memory | at least 90% | 100% | `make test` (read_bandwidth) |
+| requests to a line held by no other cache that send no snoop, four-cache random mix | at least 95% | 100% | `make test` (no_snoop) |
+| one L1D streaming against the home with a 34-cycle memory | the L1D's 85% of the fill link | not measured, the system test with real L1Ds is not built | none |
+| home tests | all pass | HOME_TESTS | `make test` |
+| line and branch coverage of the home's RTL | 90% each | HOME_COVERAGE | `make coverage` |
+| directory pipeline model, two requests and one eviction | no error, every cover hit | no error, every cover hit, 53,416 states | `make model` |
+| directory pipeline model, three requests and no eviction, filling the set | no error, every cover hit | no error, every cover hit, 198,116 states | `make model` |
+| protocol model, two caches, two lines, one snoop-filter way, without the I/O port, resets and Detach | no error | no error, progress proved, 748,490 states | `make model` |
+| proofs of the cache port, memory port and request table | pass | HOME_FORMAL | `make formal` |
+| mutants of the home's units | every one killed, at most two waived in the whole table | HOME_MUTANTS | `make mutants` |
+
 ### Layout, unit by unit
 
 The block was laid out one unit at a time with `make pnr SYN_TOP=<unit>`, each unit with its floorplan of `syn/config.mk` and the SDC of the block, whose input and output delays then apply at the unit's own ports. The slacks are those of the final report, on the parasitics extracted from the routed wires. The runs shared a loaded 8-core machine with `SYN_CORES=2`, so the times are long.
@@ -140,6 +207,14 @@ The block was laid out one unit at a time with `make pnr SYN_TOP=<unit>`, each u
 | the formal proofs have wall-clock limits | on a heavily loaded machine the victim buffer and MSHR file proofs can reach their 300 s limits, and a limit that is reached fails `make formal` |
 | the latency check of the testbench cannot see every wait | the core model of the testbench holds every load that hits to 3 cycles, unless it was accepted in the cycle after a load or store to its line and ready was low in the cycle after it. Behind a load, that load must also have answered first and after more than 3 cycles. Behind a store, an older store to the same dword, or older stores to 8 other dwords, must have been accepted since the last FENCE, LR, SC or AMO answered, because only then can the store wait for the drain of its entry or for a free entry. Neither wait is seen at the ports, so a hit behind such a store stays exempt even when the store did not wait. In the same way, a load that missed without waiting cannot be told from a load that waited, because both answer late and first |
 | the models have no SRSP credits | the protocol and pipeline models count no SRSP credits, so a snoop never waits for them in a model, and the snoop that waits for SRSP credits, and the second duplicate tag read after the wait, are checked by the release stress tests alone (`release_starve_srsp`, `release_snoop_held_srsp`, `release_flush_starve`) |
-| one mutant is waived | m027 in `dv/mutants/mutants.tsv`, with its reason |
+| two mutants are waived | m027 of the L1D and m036 of the home in `dv/mutants/mutants.tsv`, each with its reason |
 | open store-drain slots are often lost | a store drain that bids for a slot left by the core is cancelled when the core sends a request in that slot after all, and the store buffer offers the entry again two cycles later. No target depends on it |
 | the clock-gate race is not reproduced | a difference in port traffic between gated and ungated clocks was once seen and could not be reproduced. `make test` now compares the cycle-stamped port traffic of a random mix, a flush, a power-down and wake and a reset in mid-traffic with the gates as designed, with the override set, and with a pass-through gate, and the three match |
+| the home's snoop filter has no back-invalidation | when all 8 ways of a set are taken by lines that no cache evicts, a request that needs an entry in that set waits without bound; it gives up its slot and retries, so requests to other lines go on (`random_set_conflict` keeps a set full for about half of each run without a hang, because its caches evict) |
+| the home does not yet handle the lines of a cache whose link goes down | the port resets its own state and the queued snoops of that cache are answered Invalid, but a transaction that loses the owner's data, the lost-line count, the scrub of the cache's presence bits and the wait of AttachAck for that scrub are not built; a transaction ID that the cache reuses after its reset while an old request of that ID is still in a slot is dropped as a protocol error |
+| a late read error of a streamed Fill is not reported to the cache | a Fill that streams from memory takes its error from the first R beat, so a memory that fails a burst only on a later beat gets a Fill without `err`; ERROR.MEM_READ is set (`read_error_beat`) |
+| the home has not been synthesized or laid out | `make synth` and `make pnr` take the L1D only; the home's timing paths are budgeted in the *Bushbaby home node architecture* (Budgets) but not measured |
+| the four-cache system test is not built | the home is tested with behavioural cache agents, not with four Bushbaby-L1D blocks, so the L1D's streaming target against the real home is not measured |
+| two home proofs are bounded | `make formal` proves the memory port to a depth of 10 cycles and the request table to 7, because PDR and k-induction did not converge within five minutes |
+| the home's protocol model runs without the I/O port, resets and Detach in `make model` | with the I/O port the model did not finish within ten minutes, and with an endpoint reset its progress check did not finish; the Detach run passes in 326 s and is kept out of `make model` for its length |
+| EvictAck under a sustained full-rate flush | a unit harness of the eviction path that flushed four caches at the full rate while engine deltas took 10 to 25% of the directory's cycles saw EvictAcks of 29 to 40 cycles; the four-cache flush of `make test` measured 3. A later EvictAck is correct and only slows the L1D's streaming |
