@@ -43,7 +43,7 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
 
 # Floorplans of the block and of each unit laid out alone, die and core corners in um
 # A unit's core is sized so that its synthesized cells fill about a third of it.
-FLOORPLAN_bb_l1d           = 0 0 2600 2400    20 20 2580 2380
+FLOORPLAN_bb_l1d           = 0 0 3200 2600    20 20 3180 2580
 FLOORPLAN_bb_lsu           = 0 0 900 900      20 20 880 880
 FLOORPLAN_bb_arrays        = 0 0 1940 1440    20 20 1920 1420
 FLOORPLAN_bb_mshr_file     = 0 0 1500 1500    20 20 1480 1480
@@ -60,8 +60,30 @@ export MACRO_PLACE_HALO   = 20 20
 export PDN_TCL            = $(SYN_DIR)/pdn.tcl
 export PLACE_DENSITY     ?= 0.60
 
+# Floorplan of the whole block
+# The macros are placed by hand, so the pins go on the left and right edges, clear of the macro
+# rows along the top and bottom edges and of the fill buffers at the left edge. The low density
+# spreads the logic evenly, because only Metal2 to Metal5 carry signals.
+ifeq ($(SYN_TOP),bb_l1d)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+export PLACE_DENSITY       = 0.35
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* \
+                             -exclude left:0-450 -exclude left:1180-1420 -exclude left:2150-2600 \
+                             -exclude right:0-450 -exclude right:2150-2600
+endif
+
 # Fill with filler cells alone, because the decap cells break rule M1.b of the IHP deck.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8
+
+# Electrical repair
+# Repair slew and capacitance 20% inside the Liberty limits, because the repair runs on estimated
+# parasitics and the routed wires come out longer. The macro inputs allow 0.60 ns of slew at the slow corner.
+export SLEW_MARGIN = 20
+export CAP_MARGIN  = 20
+
+# Clock tree
+# Give each leaf buffer at most 8 sinks, the maximum fanout of the standard-cell Liberty.
+export CTS_CLUSTER_SIZE = 8
 
 # Timing repair
 # Hold is repaired to 0.2 ns above zero because the repair runs on estimated parasitics, which

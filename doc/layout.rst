@@ -1,0 +1,226 @@
+Bushbaby-L1D layout
+===================
+
+Bushbaby-L1D is laid out with the OpenROAD flow scripts on IHP SG13G2 at 80 MHz. The flow takes the SDC of the block unchanged: a 12.5 ns clock and an input and output delay of 3.75 ns maximum and 0.5 ns minimum on every port. ``make pnr`` runs the flow from floorplan to its final report, which extracts the parasitics of the routed wires with OpenRCX and times the design on them, and then checks the flow's reports. The configuration is in ``syn/config.mk``, the power grid in ``syn/pdn.tcl`` and the macro placement of the block in ``syn/macro_place.tcl``.
+
+Running the flow
+----------------
+
+``make synth`` and ``make pnr`` run the flow in ``build/syn`` with ``SYN_CORES`` threads (3 unless you set it). On a machine of your own, give the flow every core, for example ``make pnr SYN_CORES=8``. ``SYN_TOP=<unit>`` lays out one unit alone with the same configuration and SDC, for example ``make pnr SYN_TOP=bb_lsu``. Each port of a unit then gets the SDC's input and output delays, as a port of the block does.
+
+You can stop the flow after global routing and read its congestion report before you start the detailed routing, which takes hours on the whole block. Call the flow's own ``grt`` target with the arguments that ``syn/synth.mk`` passes to it, then run ``make pnr``, which goes on from the last finished step.
+
+Floorplan of the block
+----------------------
+
+The die is 3200 × 2600 µm and the core lies 20 µm inside it, where the power ring goes. The fourteen SRAM macros are placed by ``syn/macro_place.tcl``, so the macro placer of the flow leaves them alone. Every macro has its signal pins on Metal2 along one long edge, and the placement turns that edge toward the logic. No pin edge faces another macro or the die edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Macros
+     - Place
+     - Orientation
+   * - tags 0 to 3
+     - two pairs, back to back, at the centre of the die
+     - tags 0 and 1 MX (pins up), tags 2 and 3 R0 (pins down)
+   * - duplicate tag 0, data banks 0 and 1, duplicate tag 1
+     - a row along the top edge, 50 µm inside the die, centred
+     - R0 (pins down)
+   * - duplicate tag 2, data banks 2 and 3, duplicate tag 3
+     - a row along the bottom edge, 50 µm inside the die, centred
+     - MX (pins up)
+   * - fill buffer halves 0 and 1
+     - a pair, back to back, at the middle of the left edge
+     - half 0 MX (pins up), half 1 R0 (pins down)
+
+The tags are at the centre because their read data decides the hit in the same cycle, and the hit goes to the load response, the bank enables and addresses and the MSHR entries. With the tags spread along the edges, the timing repair after the clock tree left a worst setup slack of −1.04 ns on these paths (see the results below). The macros in a row and in a pair are 60 µm and 10 µm apart. A placement blockage 20 µm wide keeps standard cells off the edges of every macro.
+
+The pins of the block are placed by the flow on the left and right edges only. The parts of these edges beside the macro rows and beside the fill buffers are excluded, so no pin is walled in by a macro.
+
+The synthesized logic fills about 27% of the free core area. The block is placed at a target density of 0.35, against 0.60 for the units, so the logic spreads over the die and the router has room near the macro pins. In the first floorplan, at a density of 0.45, the logic gathered in the middle of the die at 40 to 47% and left the areas in front of the macro pins nearly empty.
+
+Electrical repair and clock tree
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SLEW_MARGIN``, ``CAP_MARGIN``
+     - 20 (%)
+     - The repair runs on estimated parasitics, and the routed wires come out longer. The macro inputs allow 0.60 ns of slew at the slow corner and 0.38 ns at the fast corner, less than the standard cells.
+   * - ``CTS_CLUSTER_SIZE``
+     - 8
+     - A leaf buffer of the clock tree drives at most 8 sinks, the maximum fanout of the standard-cell Liberty. The default of the flow gave leaf buffers up to 23 sinks.
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2 ns
+     - Hold is repaired on estimated parasitics, which differ from the routed ones most on the short paths that decide hold.
+
+Note that ``-macro_clustering_size 1`` in ``CTS_ARGS``, tried to give every macro a clock leaf buffer of its own, crashed the clock tree step on this block (signal 11 in TritonCTS), so the clock tree keeps the flow's macro clustering.
+
+Checks of make pnr
+------------------
+
+``syn/check_reports.tcl`` reads the flow's own files after the final report. It fails when a file is missing, when a figure is missing or is not a plain number (``nan`` or ``inf`` fails), and when a figure is out of bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 45 20
+
+   * - Figure
+     - Read from
+     - Bound
+   * - router DRC violations
+     - the violation entries of ``5_route_drc.rpt`` and the last ``detailedroute__route__drc_errors`` of ``5_2_route.json``
+     - 0 in both
+   * - unrouted nets
+     - the flow's routed check in ``5_2_route.log``, which stops the flow with "Design has unrouted nets" and is otherwise followed by the design area line
+     - 0
+   * - extraction of the routed wires
+     - the coupling capacitance step of OpenRCX (RCX-0439) in ``6_report.log``, and no fallback to global-routing estimates
+     - present
+   * - worst setup and hold slack, slow and fast corner, on the extracted parasitics
+     - ``6_finish_corner_slack.rpt``
+     - at least 0 ns each
+   * - max-slew and max-capacitance violations after routing
+     - ``finish__timing__drv__max_slew`` and ``finish__timing__drv__max_cap`` in ``6_report.json``
+     - 0 each
+   * - max-fanout violations after routing, cells after the last timing repair
+     - ``6_report.json``, ``5_1_grt.json``
+     - reported
+
+The router runs again after each antenna repair and writes its metrics again, so the last entry of a metric is taken. The flow's metrics give the worst slack over both corners only, so ``syn/corner_slack.tcl`` is hooked into the final report (``POST_FINAL_REPORT_TCL``) and writes the worst setup and hold slack of each corner. A corner with no timed path gives a slack of about 10\ :sup:`30` and fails.
+
+``make synth`` reads the cell count and area, macros included, from ``synth_stat.txt``. The flow's timing right after synthesis is not read, because the reset net of about 4,000 loads is still unbuffered there and dominates it.
+
+Results of the whole block
+--------------------------
+
+The whole block was laid out on the design of release 1.0 (commit ea8194e, whose RTL is that of commit 75b253d), from the netlist of ``make synth`` (165,417 cells, 3.68 mm², macros included). The flow ran with 8 threads on an 8-core machine shared with other jobs. The first floorplan differed from the one described above: its die was 3640 × 2800 µm, its rows held, from left to right, a duplicate tag, a tag, two data banks, a tag and a duplicate tag, and its density was 0.45. The flow's own ``grt`` target ran it to global routing, and it was stopped in the timing repair of that step. The second floorplan is the one of ``syn/config.mk``. It ran to global routing the same way, and ``make pnr SYN_CORES=8 FLOW_VARIANT=attempt2`` then went on from there. The slacks are the worst of both corners, on estimated parasitics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - First floorplan
+     - Second floorplan
+   * - worst setup slack after placement, before the timing repair
+     - −1.98 ns, from a tag's read data
+     - −2.30 ns, from the core request input
+   * - worst setup slack after the clock tree and its timing repair
+     - −1.04 ns, 1,342 endpoints, from the tags
+     - +0.04 ns, no endpoint
+   * - worst hold slack after the clock tree and its timing repair
+     - +0.20 ns
+     - +0.20 ns
+   * - max-slew, max-capacitance and max-fanout violations after the clock tree
+     - 9, 1 and 1
+     - 9, 2 and 1
+   * - overflow of the global routing
+     - none, after 7 extra iterations
+     - none, after 7 extra iterations
+   * - use of the routing resources, Metal2 / Metal3 / Metal4 / Metal5, and wire length
+     - 18.4 / 28.0 / 0.9 / 2.4%, 10.32 m
+     - 23.8 / 36.4 / 1.8 / 3.7%, 10.62 m
+   * - violations found by the electrical repair after global routing
+     - 48 max-slew, 36 max-capacitance
+     - 99 max-slew, 45 max-capacitance, all repaired with 164 buffers
+   * - worst setup slack at the end of global routing
+     - not reached, stopped in the timing repair (1,504 endpoints)
+     - −0.46 ns, 4 endpoints, total −0.65 ns (−0.18 ns right after the timing repair, before the last incremental routing)
+   * - worst hold slack at the end of global routing
+     - not reached
+     - +0.09 ns
+   * - max-slew, max-capacitance and max-fanout violations at the end of global routing
+     - not reached
+     - 2, 1 and 26
+   * - cells after the last timing repair
+     - not reached
+     - 110,603
+   * - detailed routing, extraction and final report
+     - not run
+     - running when these figures were written down
+
+The earlier run of ``make pnr`` on the 2600 × 2400 µm die, with the macros placed by the flow and a density of 0.60, was stopped in global routing after 110 minutes and 56 iterations to remove overflow. Both new floorplans route globally without overflow, and Metal4 and Metal5 stay almost free.
+
+In the first floorplan the four tags sat at the ends of the two rows, up to about 3 mm apart, and the timing repair could not close the paths from their read data. In the second floorplan the worst paths run from the core request input on the right edge through the access pipeline to the bank enables and to the pipeline's idle flag for the power controller. The worst path at the end of global routing runs from the read data of a tag to the S2 register of the pipeline. Its tag is clocked 0.28 ns later than the register, because the clock tree delays the macro clocks by a chain of buffers to match the latency of the gated register clocks, which the tree gives about 4 ns.
+
+The violations left at the end of global routing are small. The slew at ``A_BM[48]`` of data bank 1 and at ``A_MEN`` of duplicate tag 0 is at most 0.01 ns over the 0.60 ns of the macro, and the load on ``B_DOUT[12]`` of fill buffer half 0 is 0.08 pF against 0.064 pF. The electrical repair of that step left none, so they came from the timing repair and the incremental routing that follow it. The max-fanout violations are on buffers of the timing repair with up to 15 loads, and on the root buffer of the snoop controller's gated clock, which drives 16 loads. The write-mask slew of the earlier run (57 pins, 0.80 ns) and its 857 max-fanout violations on clock leaf buffers are gone.
+
+A trial on the second floorplan with ``SETUP_SLACK_MARGIN=0.1`` and a second electrical repair after the timing repair of global routing (run as a ``POST_GLOBAL_ROUTE_TCL`` hook, which also wrote the route guides again) ended global routing with a worst setup slack of −0.48 ns on 2 endpoints and hold +0.09 ns. The second repair removed the max-capacitance violation and the max-fanout violations of data nets, but the same two max-slew violations stayed, so neither setting is in ``syn/config.mk``.
+
+Layout unit by unit
+-------------------
+
+For release 1.0, the block was laid out one unit at a time with ``make pnr SYN_TOP=<unit>``, each unit with its floorplan of ``syn/config.mk`` (sized so that its synthesized cells fill about a third of the core) and the SDC of the block. The slacks are those of the final report, on the parasitics extracted from the routed wires. The runs shared a loaded 8-core machine with ``SYN_CORES=2``, so the times are long. They were made before the electrical repair settings above and before the report reader checked max slew and max capacitance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 20 16 16 12
+
+   * - Unit
+     - Die, µm
+     - Cells after timing repair
+     - Router DRC violations, unrouted nets
+     - Worst setup slack, slow / fast corner, ns
+     - Worst hold slack, slow / fast corner, ns
+     - Time, min
+   * - ``bb_fabric_port``
+     - 340 × 340
+     - 2,575
+     - 0, 0
+     - 3.427 / 4.364
+     - 0.375 / 0.205
+     - 39
+   * - ``bb_power_ctrl``
+     - 440 × 440
+     - 3,041
+     - 0, 0
+     - 5.539 / 7.502
+     - 0.201 / 0.197
+     - 62
+   * - ``bb_victim_buffer``
+     - 860 × 860
+     - 11,558
+     - 0, 0
+     - 1.277 / 3.533
+     - 0.368 / 0.198
+     - 123, of them 86 of detailed routing
+   * - ``bb_snoop_ctrl``
+     - 1000 × 500
+     - 1,901
+     - 0, 0
+     - 0.232 / 3.952
+     - 0.258 / 0.202
+     - 28
+   * - ``bb_lsu``
+     - 900 × 900
+     - 18,724
+     - not finished: 14,264 violations after the second of up to 64 routing passes, when detailed routing had run for 2 hours 20 minutes
+     - +0.024 after global routing, worst of both corners
+     - 0.203 after global routing, worst of both corners
+     - 48, then over 140 of detailed routing
+   * - ``bb_mshr_file``
+     - 1500 × 1500
+     - 39,285
+     - not finished: 46,575 violations after the first routing pass, when detailed routing had run for 1 hour 45 minutes
+     - −0.070 after global routing, worst of both corners
+     - 0.205 after global routing, worst of both corners
+     - 77, then over 105 of detailed routing
+   * - ``bb_arrays``
+     - 1940 × 1440
+     - 27,402
+     - not routed, stopped in the first routing pass
+     - −2.284 after global routing, worst of both corners
+     - −0.062 after global routing, worst of both corners
+     - 77 of placement and global routing, 29 of detailed routing
+
+``bb_fabric_port``, ``bb_power_ctrl`` and ``bb_victim_buffer`` passed every check of ``make pnr`` of that time and reported no max-slew or max-capacitance violation. ``bb_snoop_ctrl`` passed them too, but its final report listed 2 max-slew violations (address pins of two duplicate tag macros, 0.61 ns against 0.60 ns) and 7 max-capacitance violations, which the reader now fails. It was not laid out again with the new settings. ``bb_fabric_port`` was laid out again with them (``make pnr SYN_TOP=bb_fabric_port SYN_CORES=2``, 17 minutes) and passed every check of the current reader: worst setup slack 3.403 / 4.354 ns, worst hold slack 0.316 / 0.203 ns (slow / fast corner), 2,640 cells after timing repair, and no max-slew, max-capacitance or max-fanout violation.
+
+The worst path of ``bb_mshr_file`` after global routing is the combinational path from the DAT input to the load response, which the SDC gives 5 ns as a unit (3.75 ns at each port), although in the block it ends at the response register of the pipeline. ``bb_arrays`` cannot meet the SDC on its own. Its worst setup path runs from a data bank's read data to the snoop beat output. The macro's clock-to-output time is 7.4 ns at the slow corner, and the output delay of 3.75 ns leaves 8.75 ns for the whole path, but in the block this path ends at the fabric port's SRSP register in the same cycle, with no output delay to subtract. Its hold miss is at a bank's read enable, which the SDC's minimum input delay of 0.5 ns reaches sooner than a flop of the pipeline would. Its detailed routing was stopped to give the other units the machine.
