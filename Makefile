@@ -138,9 +138,46 @@ model:
 	ulimit -t 600 && time $(BUILD)/model/home_pipeline3
 	@echo "model: home node protocol model, two caches, two lines, one snoop filter way"
 	@mkdir -p $(BUILD)/model_home
-	rumur dv/model/bb_home_protocol.m --threads 4 --output $(BUILD)/model_home/home.c
+	rumur dv/model/bb_home_protocol.m --threads 2 --output $(BUILD)/model_home/home.c
 	cc -O2 -mcx16 -o $(BUILD)/model_home/home $(BUILD)/model_home/home.c -lpthread
 	ulimit -t 600 && time $(BUILD)/model_home/home
+	@echo "model: home node protocol model, reset, Detach and I/O port, no evictions"
+	sed -e 's/^  RESETS: 0;$$/  RESETS: 1;/' -e 's/^  DETACHES: 0;$$/  DETACHES: 1;/' \
+	  -e 's/^  IO_REQUESTS: 0;$$/  IO_REQUESTS: 1;/' -e 's/^  IDLE_EVICTS: true;$$/  IDLE_EVICTS: false;/' \
+	  dv/model/bb_home_protocol.m > $(BUILD)/model_home/reset_io.m
+	grep -q '^  RESETS: 1;$$' $(BUILD)/model_home/reset_io.m
+	grep -q '^  DETACHES: 1;$$' $(BUILD)/model_home/reset_io.m
+	grep -q '^  IO_REQUESTS: 1;$$' $(BUILD)/model_home/reset_io.m
+	grep -q '^  IDLE_EVICTS: false;$$' $(BUILD)/model_home/reset_io.m
+	rumur $(BUILD)/model_home/reset_io.m --threads 2 --output $(BUILD)/model_home/reset_io.c
+	cc -O2 -mcx16 -o $(BUILD)/model_home/reset_io $(BUILD)/model_home/reset_io.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model_home/reset_io
+	@echo "model: home node protocol model, two resets, no evictions"
+	sed -e 's/^  RESETS: 0;$$/  RESETS: 2;/' -e 's/^  IDLE_EVICTS: true;$$/  IDLE_EVICTS: false;/' \
+	  dv/model/bb_home_protocol.m > $(BUILD)/model_home/reset2.m
+	grep -q '^  RESETS: 2;$$' $(BUILD)/model_home/reset2.m
+	grep -q '^  IDLE_EVICTS: false;$$' $(BUILD)/model_home/reset2.m
+	rumur $(BUILD)/model_home/reset2.m --threads 2 --output $(BUILD)/model_home/reset2.c
+	cc -O2 -mcx16 -o $(BUILD)/model_home/reset2 $(BUILD)/model_home/reset2.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model_home/reset2
+	@echo "model: home node protocol model, two resets, one line"
+	sed -e 's/^  RESETS: 0;$$/  RESETS: 2;/' -e 's/^  ADDRESS_COUNT: 2;$$/  ADDRESS_COUNT: 1;/' \
+	  dv/model/bb_home_protocol.m > $(BUILD)/model_home/reset2_line.m
+	grep -q '^  RESETS: 2;$$' $(BUILD)/model_home/reset2_line.m
+	grep -q '^  ADDRESS_COUNT: 1;$$' $(BUILD)/model_home/reset2_line.m
+	rumur $(BUILD)/model_home/reset2_line.m --threads 2 --output $(BUILD)/model_home/reset2_line.c
+	cc -O2 -mcx16 -o $(BUILD)/model_home/reset2_line $(BUILD)/model_home/reset2_line.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model_home/reset2_line
+	@echo "model: home node protocol model, three caches, one reset, no evictions"
+	sed -e 's/^  CACHE_COUNT: 2;$$/  CACHE_COUNT: 3;/' -e 's/^  RESETS: 0;$$/  RESETS: 1;/' \
+	  -e 's/^  IDLE_EVICTS: true;$$/  IDLE_EVICTS: false;/' \
+	  dv/model/bb_home_protocol.m > $(BUILD)/model_home/caches3.m
+	grep -q '^  CACHE_COUNT: 3;$$' $(BUILD)/model_home/caches3.m
+	grep -q '^  RESETS: 1;$$' $(BUILD)/model_home/caches3.m
+	grep -q '^  IDLE_EVICTS: false;$$' $(BUILD)/model_home/caches3.m
+	rumur $(BUILD)/model_home/caches3.m --threads 2 --output $(BUILD)/model_home/caches3.c
+	cc -O2 -mcx16 -o $(BUILD)/model_home/caches3 $(BUILD)/model_home/caches3.c -lpthread
+	ulimit -t 600 && time $(BUILD)/model_home/caches3
 
 # Protocol model at three addresses, which shows deadlocks across the victim buffer (about
 # eleven minutes on 8 cores, so it is kept out of make model)

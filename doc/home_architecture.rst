@@ -105,6 +105,24 @@ Eviction path
 
 Each cache has a header FIFO of 8 and an eviction queue of 4. A WriteBackDirty moves from the FIFO into the queue once its eight data flits are in the port's staging buffer, and an EvictClean moves at once. Each gets its EvictAck in the cycle it enters the queue. Queued entries are shown to the request table, the slots and the memory port until their delta has been applied. The queues drain round robin into the snoop filter, one delta per cycle. A WriteBackDirty from a cache that is still recorded then enters the decided-write queue, and one from a cache that is no longer recorded is discarded and its staging freed. A full queue holds its FIFO, so a slow drain holds back REQ credits but never an acknowledgement of a message already taken. A Detach at the head of the FIFO marks its cache detached at once, so its snoop sequencer sends nothing more and answers every waiting snoop Invalid, and the DetachAck leaves once the sequencer has no snoop outstanding.
 
+Back-invalidation
+-----------------
+
+Each set of the snoop filter has a 3-bit victim pointer, kept in flops and read in D1. A lookup that must allocate and finds every way taken answers full and names the victim: the first way at or after the pointer that is not reserved. The pointer then moves past that way. The slot gives the request back to the table with the victim's line.
+
+The table has four back-invalidation entries (48 to 51) besides the 48 request entries. On a full answer it fills a free one with the victim's line, or finds the one that already holds that line, and the request that found the set full then depends on it, so it becomes a candidate again only once the back-invalidation has ended. A back-invalidation entry waits only for the transactions of its line that are in a slot, never for parked requests, and the parked and later requests of the line wait behind it. So the entries that others wait for never wait on a parked request, and no cycle of waits can form. It is admitted like any request once its line has no open grant and no queued eviction. Its slot looks up the line without allocating, sends SnpInvalid to every holder, writes an owner's InvalidData to memory and frees the entry with its delta. If no entry is free, the request depends on all four.
+
+Endpoint reset and Attach
+-------------------------
+
+The eviction path keeps two masks per cache. The detached mask is set by Detach and by an endpoint reset, and the lost mask only by an endpoint reset. Both clear when the scrub of the cache ends. Lookups mask the presence bits of detached caches. A lookup that finds a line owned by a cache in the lost mask, or owned by a cache whose presence bit is already clear, answers the line as lost, and the slot then sends SnpInvalid to every other holder and reads memory only once they have answered. The snoop sequencer marks the Invalid answer that it makes up for a cache in reset, so a slot whose owner was reset before or during its answer does the same.
+
+A slot whose requester is reset finishes without its answer. Its delta adds no holder, a corrective delta removes the requester if a delta adding it was already applied, and data that the slot took from an InvalidData response is written to memory.
+
+An Attach waits at the head of its FIFO until the cache's eviction queue is empty, so that every complete writeback of the cache is applied first. The eviction path then sends one scrub op per set through its op path, one every other cycle so that lookups go on, and sends AttachAck once the last one has been applied. A scrub op clears the cache's presence bit in every way of its set. A way left without holders is freed, unless a slot will still add a holder to its line, and a way that the cache owned with other holders keeps its owned bit and owner. Such an entry is marked lost, and the next lookup of the line treats it as described above. The snoop filter counts a lost line when the owner's presence bit is cleared by a scrub op or by a slot's delta marked lost, so each line counts once.
+
+After an endpoint reset, the cache port returns the initial REQ credits only once the table holds no request of the port, so a reused transaction ID never meets an old entry.
+
 Memory port
 -----------
 

@@ -170,7 +170,7 @@ WriteUnique          any                                         SnpInvalid to e
 
 Snoops of one request go out to their caches in parallel. Each cache has at most one snoop outstanding, so snoops to a busy cache wait in order. The home writes the data of an InvalidData response to memory unless it grants the requester M. A snoop response never adds a holder. The AtomicUncached operations are those of the L1D specification (all nine A-extension functions on 32 or 64 bits, selected by the strobes).
 
-When every way of a set is taken, a request that needs an entry waits and retries until a way is free. Back-invalidation of the least recently allocated way is not yet built (see the README's known issues).
+When every way of a set is taken, a request that needs an entry makes room by back-invalidation. Each set has a victim pointer that steps round its ways. The first way at or after the pointer that is not reserved for a transaction in progress is chosen, and the pointer moves past it. The line of that way is then back-invalidated as an internal request of the home: it waits behind the earlier requests, open grants and queued evictions of that line like any request, sends SnpInvalid to every holder, writes an owner's InvalidData to memory and frees the entry. The request that found the set full waits until the back-invalidation has ended and then looks up the snoop filter again. If another request has taken the freed way in the meantime, the same happens again. At most 4 back-invalidations are in progress at a time, and a request that finds the set full while all 4 are busy looks up again once they have ended. BACK_INVALIDATE counts the entries freed this way.
 
 Outcomes when requests meet
 ---------------------------
@@ -255,9 +255,18 @@ A reset of the home loses every line the caches hold. When the home's link-up fa
 Endpoint reset
 ~~~~~~~~~~~~~~
 
-A link-up input that falls while the home runs means that the device at that port is being reset. The home then resets its own end of the port: its ingress queues are emptied, its credit counters are zero, an incomplete WriteBackDirty is dropped, the port's requests that wait in the request table are dropped, and its open grants are released. A complete WriteBackDirty that has entered the eviction queue is kept and written. No flit is taken or sent on that port while its link-up input is low. When the link-up rises again, the home returns its initial credits as at the first link-up, less the 8 data credits of a writeback line that the home still holds, and returns those when the line is written. The home's own link-up output stays high throughout.
+A link-up input that falls while the home runs means that the device at that port is being reset. The home then resets its own end of the port: its ingress queues are emptied, its credit counters are zero, an incomplete WriteBackDirty is dropped, the port's requests that wait in the request table are dropped, and its open grants are released. A WriteBackDirty that has entered the eviction queue (its EvictAck is sent in that cycle) is kept and written. One that has not yet entered it is dropped with its data, even when its last flit has arrived, and its line stays recorded to the cache, so the line counts as lost if the cache owned it. No flit is taken or sent on that port while its link-up input is low. When the link-up rises again, the home returns its initial credits as at the first link-up, less the 8 data credits of a writeback line that the home still holds, and returns those when the line is written. The home's own link-up output stays high throughout.
 
-The handling of the lines that the reset cache held (transactions that wait on its snoops, lines it owned, the scrub of its presence bits before AttachAck) is not yet built. See the README's known issues.
+From the cycle its link-up input falls, the cache counts as detached, and the lines it held as lost, until it is attached again. The home handles those lines as follows.
+
+* A snoop to the cache that is outstanding when the link falls, and every snoop queued for it, ends as answered Invalid.
+* When that cache is the recorded owner of the line, the transaction treats the line as lost. It sends SnpInvalid to every other holder and reads memory only after their answers, so the requester becomes the only holder (a ReadShared gets Fill E, a ReadOnce records no holder). The same applies when a lookup finds the line owned by a cache that is detached after a reset, or marked lost by the scrub.
+* A transaction of the reset cache itself is completed without its answer. It records no copy for the cache, and data that it took from another cache's InvalidData is written to memory. Once the last flit of a Fill has been passed to the port's DAT queue, the transaction has ended and the line belongs to the cache, so a reset that then drops the flit loses the line like any other line the cache owned.
+* When the cache sends Attach, the home waits until every transaction that was in progress has ended, then scrubs the cache from all 512 sets of the snoop filter (STATUS.SCRUBBING is set meanwhile) and then sends AttachAck. A line that the cache owned is freed when no other cache holds it. Otherwise its entry stays marked as lost, and the next request to the line invalidates the other holders first. The same scrub runs before the AttachAck of a cache that detached without a reset. The first Attach of a cache after the home's own reset needs no scrub, because the clear walk has emptied the snoop filter.
+* Every line that a reset cache owned counts once in LINE_LOST and sets ERROR.LINE_LOST. It is counted when the cache's presence bit leaves its entry, by the transaction or by the scrub, whichever comes first.
+* After the link-up rises again, the home returns the port's initial REQ credits only once every request of the port from before the reset has ended, so the cache can reuse any transaction ID at once.
+
+The I/O port's reset drops its waiting requests in the same way, completes its requests in progress without their answers, and returns its IOREQ credits once they have ended.
 
 Performance
 -----------

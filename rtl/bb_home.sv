@@ -87,7 +87,14 @@ module bb_home
   logic                              io_reset;
   logic            [     CACHES-1:0] evict_detached;
   logic            [     CACHES-1:0] evict_scrubbing;
+  logic            [     CACHES-1:0] evict_lost;
+  lost_count_t                       dir_regs_lost_count;
+  logic            [     CACHES-1:0] tbl_cport_quiet;
+  logic                              tbl_io_quiet;
+  slot_mask_t                        eng_tbl_slot_full;
+  line_addr_t      [      SLOTS-1:0] eng_tbl_victim_line;
   cache_mask_t                       eng_evict_snoop_busy;
+  slot_mask_t                        eng_evict_slot_busy;
 
   // Request headers
   logic            [     CACHES-1:0] cport_tbl_req_valid;
@@ -221,6 +228,7 @@ module bb_home
         .l1d_home_ack_i             (l1d_home_ack_i[cache]),
         .home_l1d_ack_credit_o      (home_l1d_ack_credit_o[cache]),
         .dir_cport_init_done_i      (dir_init_done),
+        .tbl_cport_quiet_i          (tbl_cport_quiet[cache]),
         .cport_reset_o              (cport_reset[cache]),
         .cport_regs_link_up_o       (cport_regs_link_up[cache]),
         .cport_regs_protocol_error_o(cport_regs_protocol_error[cache]),
@@ -265,6 +273,7 @@ module bb_home
       .home_io_rsp_o           (home_io_rsp_o),
       .io_home_rsp_credit_i    (io_home_rsp_credit_i),
       .dir_io_init_done_i      (dir_init_done),
+      .tbl_io_quiet_i          (tbl_io_quiet),
       .io_reset_o              (io_reset),
       .io_regs_protocol_error_o(io_regs_protocol_error),
       .io_tbl_req_valid_o      (io_tbl_req_valid),
@@ -305,6 +314,10 @@ module bb_home
       .eng_tbl_slot_done_i      (eng_tbl_slot_done),
       .eng_tbl_slot_ack_i       (eng_tbl_slot_ack),
       .eng_tbl_slot_retry_i     (eng_tbl_slot_retry),
+      .eng_tbl_slot_full_i      (eng_tbl_slot_full),
+      .eng_tbl_victim_line_i    (eng_tbl_victim_line),
+      .tbl_cport_quiet_o        (tbl_cport_quiet),
+      .tbl_io_quiet_o           (tbl_io_quiet),
       .tbl_eng_ack_wait_ready_o (tbl_eng_ack_wait_ready),
       .tbl_regs_events_o        (tbl_regs_events),
       .tbl_regs_protocol_error_o(tbl_regs_protocol_error)
@@ -316,6 +329,8 @@ module bb_home
       .rst_ni                    (rst_sync_n),
       .dir_init_done_o           (dir_init_done),
       .evict_dir_detached_i      (evict_detached),
+      .evict_dir_lost_i          (evict_lost),
+      .dir_regs_lost_count_o     (dir_regs_lost_count),
       .tbl_dir_lookup_valid_i    (tbl_dir_lookup_valid),
       .tbl_dir_lookup_i          (tbl_dir_lookup),
       .dir_tbl_lookup_ready_o    (dir_tbl_lookup_ready),
@@ -342,11 +357,14 @@ module bb_home
       .cport_reset_i             (cport_reset),
       .io_reset_i                (io_reset),
       .evict_eng_detached_i      (evict_detached),
+      .evict_eng_lost_i          (evict_lost),
       .tbl_eng_admit_valid_i     (tbl_eng_admit_valid),
       .tbl_eng_admit_i           (tbl_eng_admit),
       .eng_tbl_slot_done_o       (eng_tbl_slot_done),
       .eng_tbl_slot_ack_o        (eng_tbl_slot_ack),
       .eng_tbl_slot_retry_o      (eng_tbl_slot_retry),
+      .eng_tbl_slot_full_o       (eng_tbl_slot_full),
+      .eng_tbl_victim_line_o     (eng_tbl_victim_line),
       .tbl_eng_ack_wait_ready_i  (tbl_eng_ack_wait_ready),
       .dir_eng_lookup_valid_i    (dir_eng_lookup_valid),
       .dir_eng_lookup_i          (dir_eng_lookup),
@@ -385,6 +403,7 @@ module bb_home
       .mem_eng_wdata_beat_i      (mem_eng_wdata_beat),
       .eng_mem_wdata_o           (eng_mem_wdata),
       .eng_evict_snoop_busy_o    (eng_evict_snoop_busy),
+      .eng_evict_slot_busy_o     (eng_evict_slot_busy),
       .eng_regs_busy_o           (eng_regs_busy),
       .eng_regs_events_o         (eng_regs_events),
       .eng_regs_protocol_error_o (eng_regs_protocol_error)
@@ -415,7 +434,10 @@ module bb_home
       .evict_mem_write_valid_o    (evict_mem_write_valid),
       .evict_mem_write_o          (evict_mem_write),
       .evict_detached_o           (evict_detached),
+      .evict_lost_o               (evict_lost),
       .eng_evict_snoop_busy_i     (eng_evict_snoop_busy),
+      .eng_evict_slot_busy_i      (eng_evict_slot_busy),
+      .eng_evict_slot_end_i       (eng_tbl_slot_done | eng_tbl_slot_retry),
       .evict_scrubbing_o          (evict_scrubbing),
       .evict_regs_events_o        (evict_regs_events),
       .evict_regs_protocol_error_o(evict_regs_protocol_error)
@@ -481,6 +503,7 @@ module bb_home
       .io_regs_link_up_i          (home_io_link_up_o && !io_reset),
       .evict_regs_detached_i      (evict_detached),
       .evict_regs_scrubbing_i     (evict_scrubbing),
+      .dir_regs_lost_count_i      (dir_regs_lost_count),
       .eng_regs_busy_i            (eng_regs_busy),
       .tbl_regs_events_i          (tbl_regs_events),
       .eng_regs_events_i          (eng_regs_events),

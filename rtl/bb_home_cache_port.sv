@@ -43,6 +43,7 @@ module bb_home_cache_port
 
     // Endpoint state
     input  logic dir_cport_init_done_i,
+    input  logic tbl_cport_quiet_i,
     output logic cport_reset_o,
     output logic cport_regs_link_up_o,
     output logic cport_regs_protocol_error_o,
@@ -169,6 +170,8 @@ module bb_home_cache_port
   logic                                             req_pending_en;
   logic                                             req_credit_d;
   logic                                             req_credit_q;
+  logic                                             req_open;
+  logic                                             req_open_q;
   credit_t                                          srsp_owed;
   credit_t                                          srsp_pending_q;
   credit_t                                          srsp_pending_d;
@@ -474,8 +477,20 @@ module bb_home_cache_port
     end
   end
 
+  // Hold the credits of a new session until the table has no request left of the old one, so
+  // that a reused transaction ID never meets its old entry.
+  assign req_open = req_open_q || tbl_cport_quiet_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_open_q <= 1'b0;
+    end else begin
+      req_open_q <= both_up_d && req_open;
+    end
+  end
+
   assign req_owed = req_pending_q + req_return;
-  assign req_credit_d = both_up_d && (req_owed != '0);
+  assign req_credit_d = both_up_d && req_open && (req_owed != '0);
 
   always_comb begin
     if (!both_up_d) begin

@@ -27,6 +27,7 @@ module bb_home_cache_port_checker
     input logic       l1d_home_ack_valid_i,
     input logic       home_l1d_ack_credit_o,
 
+    input logic tbl_cport_quiet_i,
     input logic cport_reset_o,
     input logic cport_regs_link_up_o,
     input logic cport_regs_protocol_error_o,
@@ -60,6 +61,7 @@ module bb_home_cache_port_checker
     input logic                                                                  stage_taken,
     input logic      [                   DWORDS-1:0]                             stage_mask_q,
     input logic      [                 CREDIT_W-1:0]                             req_pending_q,
+    input logic                                                                  req_open,
     input logic      [                 CREDIT_W-1:0]                             srsp_pending_q,
     input logic      [                 CREDIT_W-1:0]                             ack_pending_q,
     input logic                                                                  srsp_valid_q,
@@ -87,6 +89,7 @@ module bb_home_cache_port_checker
   tally_t evict_held_q;
   tally_t snoops_open_q;
   tally_t req_sum;
+  logic   quiet_seen_q;
   tally_t srsp_sum;
   tally_t ack_sum;
 
@@ -130,6 +133,17 @@ module bb_home_cache_port_checker
       + tally_t'(srsp_valid_q);
   assign ack_sum = ack_out_q + tally_t'(home_l1d_ack_credit_o) + tally_t'(ack_pending_q)
       + tally_t'(ack_valid_q);
+
+  // Note whether the table has shown the port quiet since the cache's link rose
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_seen_q <= 1'b0;
+    end else if (!l1d_home_link_up_i) begin
+      quiet_seen_q <= 1'b0;
+    end else if (tbl_cport_quiet_i) begin
+      quiet_seen_q <= 1'b1;
+    end
+  end
 
   // Check that every granted credit is accounted for within a link session
   a_req_credits_conserved :
@@ -239,7 +253,13 @@ module bb_home_cache_port_checker
   // Check credit returns come without a gap
   a_req_credit_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (both_up_d && (req_pending_q != '0)) |=> home_l1d_req_credit_o);
+      (both_up_d && req_open && (req_pending_q != '0)) |=> home_l1d_req_credit_o);
+
+  // Check no REQ credit of a new session returns before the table's entries of the port are gone
+  a_req_credit_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) home_l1d_req_credit_o |-> $past(
+      quiet_seen_q || tbl_cport_quiet_i
+  ));
 
   a_srsp_credit_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

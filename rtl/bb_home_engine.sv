@@ -11,14 +11,17 @@ module bb_home_engine
     input logic [CACHES-1:0] cport_reset_i,
     input logic              io_reset_i,
     input logic [CACHES-1:0] evict_eng_detached_i,
+    input logic [CACHES-1:0] evict_eng_lost_i,
 
     // Admission and slot release
-    input  logic       tbl_eng_admit_valid_i,
-    input  admit_t     tbl_eng_admit_i,
-    output slot_mask_t eng_tbl_slot_done_o,
-    output slot_mask_t eng_tbl_slot_ack_o,
-    output slot_mask_t eng_tbl_slot_retry_o,
-    input  logic       tbl_eng_ack_wait_ready_i,
+    input  logic                   tbl_eng_admit_valid_i,
+    input  admit_t                 tbl_eng_admit_i,
+    output slot_mask_t             eng_tbl_slot_done_o,
+    output slot_mask_t             eng_tbl_slot_ack_o,
+    output slot_mask_t             eng_tbl_slot_retry_o,
+    output slot_mask_t             eng_tbl_slot_full_o,
+    output line_addr_t [SLOTS-1:0] eng_tbl_victim_line_o,
+    input  logic                   tbl_eng_ack_wait_ready_i,
 
     // Snoop filter
     input  logic            dir_eng_lookup_valid_i,
@@ -68,6 +71,7 @@ module bb_home_engine
     output slot_mask_t                  eng_dir_hold_valid_o,
     output line_addr_t      [SLOTS-1:0] eng_dir_hold_line_o,
     output cache_mask_t                 eng_evict_snoop_busy_o,
+    output slot_mask_t                  eng_evict_slot_busy_o,
     output logic                        eng_regs_busy_o,
     output engine_events_t              eng_regs_events_o,
     output protocol_error_t             eng_regs_protocol_error_o
@@ -116,17 +120,24 @@ module bb_home_engine
   data_t            [          SLOTS-1:0]             slot_amo_operand;
   slot_mask_t                                         slot_dat_req;
   dat_flit_t        [          SLOTS-1:0]             slot_dat;
+  slot_mask_t                                         slot_dat_started;
   slot_mask_t                                         slot_fwd_valid;
   dat_flit_t        [          SLOTS-1:0]             slot_fwd;
   slot_mask_t                                         slot_io_req;
   io_rsp_flit_t     [          SLOTS-1:0]             slot_io_rsp;
   slot_mask_t                                         slot_cache_to_cache;
+  slot_mask_t                                         slot_back_invalidate;
   slot_mask_t                                         slot_line_lost;
+  slot_mask_t                                         slot_hold;
   cache_mask_t      [          SLOTS-1:0]             slot_snoop_wait;
+  cache_mask_t      [          SLOTS-1:0]             slot_snoop_pending;
+  slot_mask_t                                         slot_lost;
+  slot_mask_t                                         slot_gone;
 
   // Slot inputs
   slot_mask_t                                         slot_admit;
   slot_mask_t                                         slot_lookup;
+  slot_cache_mask_t                                   slot_snp_taken;
   slot_cache_mask_t                                   slot_srsp_valid;
   slot_mask_t                                         slot_rdata_valid;
   slot_mask_t                                         slot_write_grant;
@@ -139,8 +150,12 @@ module bb_home_engine
   slot_mask_t                                         slot_io_grant;
   slot_mask_t                                         slot_io_drop;
 
-  // Snoop sequencers
+  // Snoop sequencers and their enqueue arbiters
+  cache_mask_t                                        cache_gone;
+  logic             [         CACHES-1:0]             lookup_snoop;
+  slot_mask_t       [         CACHES-1:0]             snoop_pick;
   logic             [         CACHES-1:0]             seq_enq_valid;
+  slot_id_t         [         CACHES-1:0]             seq_enq_slot;
   logic             [         CACHES-1:0]             seq_rsp_valid;
   slot_id_t         [         CACHES-1:0]             seq_rsp_slot;
   srsp_flit_t       [         CACHES-1:0]             seq_rsp;
@@ -150,6 +165,7 @@ module bb_home_engine
   // Answer schedulers
   slot_id_t         [         CACHES-1:0]             dat_start_q;
   slot_mask_t       [         CACHES-1:0]             dat_pick;
+  logic             [         CACHES-1:0]             dat_older;
   logic             [         CACHES-1:0]             dat_fwd;
   logic             [         CACHES-1:0]             dat_take;
   slot_id_t                                           fwd_slot;
@@ -177,14 +193,23 @@ module bb_home_engine
   slot_id_t                                           amo_slot;
   data_t                                              amo_new;
 
+  // Victim of a full set
+  line_addr_t                                         victim_q;
+
   // Events, errors and status
   logic                                               busy_q;
   engine_events_t                                     events_q;
   logic             [EVENT_PENDING_W-1:0]             c2c_pending_q;
   logic             [EVENT_PENDING_W-1:0]             c2c_count;
+  logic             [EVENT_PENDING_W-1:0]             back_inval_pending_q;
+  logic             [EVENT_PENDING_W-1:0]             back_inval_count;
+  logic             [EVENT_PENDING_W-1:0]             line_lost_pending_q;
+  logic             [EVENT_PENDING_W-1:0]             line_lost_count;
   protocol_error_t                                    protocol_error_q;
   logic                                               stage_free_q;
-  slot_mask_t                                         slot_adds_q;
+
+  // A cache in endpoint reset, or not yet scrubbed after one, gets no answer
+  assign cache_gone = cport_reset_i | evict_eng_lost_i;
 
   // Deliver admissions, lookups, data and completions to their slots
   always_comb begin
@@ -230,7 +255,10 @@ module bb_home_engine
         .cache_o             (slot_cache[s]),
         .snp_msg_o           (slot_snp_msg[s]),
         .evict_match_i       (slot_evict_match[s]),
+        .cache_gone_i        (cache_gone),
+        .io_gone_i           (io_reset_i),
         .snp_req_o           (slot_snp_req[s]),
+        .snp_taken_i         (slot_snp_taken[s]),
         .srsp_valid_i        (slot_srsp_valid[s]),
         .srsp_i              (seq_rsp),
         .srsp_kill_i         (seq_rsp_kill),
@@ -254,6 +282,7 @@ module bb_home_engine
         .amo_new_i           (amo_new),
         .dat_req_o           (slot_dat_req[s]),
         .dat_o               (slot_dat[s]),
+        .dat_started_o       (slot_dat_started[s]),
         .dat_grant_i         (slot_dat_grant[s]),
         .dat_drop_i          (slot_dat_drop[s]),
         .fwd_valid_o         (slot_fwd_valid[s]),
@@ -267,29 +296,49 @@ module bb_home_engine
         .done_o              (eng_tbl_slot_done_o[s]),
         .ack_o               (eng_tbl_slot_ack_o[s]),
         .cache_to_cache_o    (slot_cache_to_cache[s]),
+        .back_invalidate_o   (slot_back_invalidate[s]),
         .line_lost_o         (slot_line_lost[s]),
-        .snoop_wait_o        (slot_snoop_wait[s])
+        .hold_o              (slot_hold[s]),
+        .snoop_wait_o        (slot_snoop_wait[s]),
+        .snoop_pending_o     (slot_snoop_pending[s]),
+        .lost_o              (slot_lost[s]),
+        .gone_o              (slot_gone[s])
     );
     assign eng_mem_read_line_o[s] = slot_line[s];
   end
 
-  // Snoop sequencers
-  for (genvar c = 0; c < CACHES; c++) begin : g_seq
-    always_comb begin
+  // Snoop enqueues, one per sequencer and cycle
+  // The slot of this cycle's lookup goes first, so its snoops leave in the lookup cycle. Other
+  // slots keep asking until they are taken, lowest slot first.
+  always_comb begin
+    slot_snp_taken = '0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      slot_mask_t waiting;
+      lookup_snoop[c]  = 1'b0;
       seq_enq_valid[c] = 1'b0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
+        lookup_snoop[c]  = lookup_snoop[c] || (slot_lookup[s] && slot_snp_req[s][c]);
         seq_enq_valid[c] = seq_enq_valid[c] || slot_snp_req[s][c];
+        waiting[s]       = slot_snp_req[s][c] && !slot_lookup[s];
+      end
+      snoop_pick[c]   = lookup_snoop[c] ? slot_lookup : (waiting & (~waiting + slot_mask_t'(1)));
+      seq_enq_slot[c] = lookup_snoop[c] ? dir_eng_lookup_i.slot : encode_slot(snoop_pick[c]);
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        slot_snp_taken[s][c] = snoop_pick[c][s];
       end
     end
+  end
 
-    // Only the slot of this cycle's lookup asks for snoops
+  // Snoop sequencers
+  for (genvar c = 0; c < CACHES; c++) begin : g_seq
     bb_home_snoop_seq u_seq (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .reset_i         (cport_reset_i[c]),
         .detached_i      (evict_eng_detached_i[c]),
+        .lost_i          (evict_eng_lost_i[c]),
         .enq_valid_i     (seq_enq_valid[c]),
-        .enq_slot_i      (dir_eng_lookup_i.slot),
+        .enq_slot_i      (seq_enq_slot[c]),
         .slot_line_i     (slot_line),
         .slot_msg_i      (slot_snp_msg),
         .snp_valid_o     (eng_cport_snp_valid_o[c]),
@@ -310,24 +359,32 @@ module bb_home_engine
   assign fwd_slot  = mem_eng_rdata_i.slot;
   assign fwd_cache = slot_cache[fwd_slot];
 
-  // DAT schedulers: the R beat first, else round robin over the slots
-  // A port in endpoint reset drops its answers, so the slots drain without ready.
+  // DAT schedulers: buffered beats of a started Fill, then the R beat, then round robin
+  // A beat that lost its cycle to an EvictAck waits in the line buffer. It goes ahead of the R
+  // beats of other Fills, so the older Fill ends first and its MSHR frees. A port in endpoint
+  // reset drops its answers, so the slots drain without ready. Answers are dropped until the
+  // scrub after the reset has ended, because the transaction IDs they carry belong to the cache
+  // from before its reset.
   always_comb begin
     slot_dat_grant = '0;
     slot_dat_drop  = '0;
     slot_fwd_taken = '0;
     for (int unsigned c = 0; c < CACHES; c++) begin
       slot_mask_t request;
-      dat_fwd[c] = slot_fwd_valid[fwd_slot] && (fwd_cache == cache_id_t'(c)) &&
-                   cport_eng_dat_ready_i[c] && !cport_reset_i[c];
+      slot_mask_t started;
+      logic       fwd_here;
+      fwd_here = slot_fwd_valid[fwd_slot] && (fwd_cache == cache_id_t'(c));
       for (int unsigned s = 0; s < SLOTS; s++) begin
         request[s] = slot_dat_req[s] && (slot_cache[s] == cache_id_t'(c));
+        started[s] = request[s] && slot_dat_started[s] &&
+                     !(fwd_here && (slot_id_t'(s) == fwd_slot));
       end
-      dat_pick[c] = pick_round_robin(request, dat_start_q[c]);
-      dat_take[c] = !dat_fwd[c] && (request != '0) &&
-                    (cport_eng_dat_ready_i[c] || cport_reset_i[c]);
+      dat_older[c] = started != '0;
+      dat_fwd[c]   = fwd_here && cport_eng_dat_ready_i[c] && !cache_gone[c] && !dat_older[c];
+      dat_pick[c]  = pick_round_robin(dat_older[c] ? started : request, dat_start_q[c]);
+      dat_take[c]  = !dat_fwd[c] && (request != '0) && (cport_eng_dat_ready_i[c] || cache_gone[c]);
       if (dat_take[c]) begin
-        if (cport_reset_i[c]) begin
+        if (cache_gone[c]) begin
           slot_dat_drop = slot_dat_drop | dat_pick[c];
         end else begin
           slot_dat_grant = slot_dat_grant | dat_pick[c];
@@ -351,7 +408,7 @@ module bb_home_engine
       end
     end
 
-    assign eng_cport_dat_valid_o[c] = dat_fwd[c] || (dat_take[c] && !cport_reset_i[c]);
+    assign eng_cport_dat_valid_o[c] = dat_fwd[c] || (dat_take[c] && !cache_gone[c]);
     assign eng_cport_dat_o[c] = dat_fwd[c] ? slot_fwd[fwd_slot] : picked;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,11 +440,14 @@ module bb_home_engine
   assign eng_io_rsp_valid_o = io_take && !io_reset_i;
   assign eng_io_rsp_o = io_rsp;
 
+  // Release the channel when the port is reset, because the locked slot then stops asking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_start_q     <= '0;
       io_lock_q      <= 1'b0;
       io_lock_slot_q <= '0;
+    end else if (io_reset_i) begin
+      io_lock_q <= 1'b0;
     end else if (io_take) begin
       io_start_q     <= encode_slot(io_pick) + 1'b1;
       io_lock_q      <= !io_rsp.last;
@@ -464,32 +524,54 @@ module bb_home_engine
     end
   end
 
-  assign eng_io_stage_free_o = stage_free_q;
+  // The I/O port drops its staging line in the cycle its link falls, a cycle before io_reset_i,
+  // so the release is held back while the port is in reset.
+  assign eng_io_stage_free_o = stage_free_q && !io_reset_i;
 
-  // Count cache-to-cache transfers, one pulse per cycle
+  // Name the victim line of a full set with the retry, which is always for a full set
+  always_ff @(posedge clk_i) begin
+    if (dir_eng_lookup_valid_i && dir_eng_lookup_i.full) begin
+      victim_q <= dir_eng_lookup_i.victim;
+    end
+  end
+
+  assign eng_tbl_slot_full_o   = eng_tbl_slot_retry_o;
+  assign eng_tbl_victim_line_o = {SLOTS{victim_q}};
+
+  // Count cache-to-cache transfers, back-invalidations and lost lines, one pulse per cycle each
   always_comb begin
     c2c_count = '0;
+    back_inval_count = '0;
+    line_lost_count = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       c2c_count = c2c_count + EVENT_PENDING_W'(slot_cache_to_cache[s]);
+      back_inval_count = back_inval_count + EVENT_PENDING_W'(slot_back_invalidate[s]);
+      line_lost_count = line_lost_count + EVENT_PENDING_W'(slot_line_lost[s]);
     end
   end
 
   // Events, errors and status
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q           <= 1'b0;
-      events_q         <= '0;
-      c2c_pending_q    <= '0;
-      protocol_error_q <= '0;
+      busy_q               <= 1'b0;
+      events_q             <= '0;
+      c2c_pending_q        <= '0;
+      back_inval_pending_q <= '0;
+      line_lost_pending_q  <= '0;
+      protocol_error_q     <= '0;
     end else begin
       busy_q <= slot_busy != '0;
       events_q.snoops_sent <= eng_cport_snp_valid_o;
       events_q.no_snoop <= slot_no_snoop != '0;
-      events_q.back_invalidate <= 1'b0;
+      events_q.back_invalidate <= (back_inval_pending_q != '0) || (back_inval_count != '0);
       events_q.cache_to_cache <= (c2c_pending_q != '0) || (c2c_count != '0);
-      events_q.line_lost <= slot_line_lost != '0;
       c2c_pending_q            <= c2c_pending_q + c2c_count -
                                   EVENT_PENDING_W'((c2c_pending_q != '0) || (c2c_count != '0));
+      back_inval_pending_q <= back_inval_pending_q + back_inval_count -
+          EVENT_PENDING_W'((back_inval_pending_q != '0) || (back_inval_count != '0));
+      events_q.line_lost <= (line_lost_pending_q != '0) || (line_lost_count != '0);
+      line_lost_pending_q <= line_lost_pending_q + line_lost_count -
+          EVENT_PENDING_W'((line_lost_pending_q != '0) || (line_lost_count != '0));
       protocol_error_q.valid <= seq_protocol_error != '0;
       protocol_error_q.port <= '0;
       for (int unsigned c = CACHES; c > 0; c--) begin
@@ -501,25 +583,17 @@ module bb_home_engine
   end
 
   assign eng_regs_busy_o = busy_q;
+  assign eng_evict_slot_busy_o = slot_busy;
 
-  // Note which slots will add a holder, so the directory keeps their ways
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_adds_q <= '0;
-    end else if (tbl_eng_admit_valid_i) begin
-      slot_adds_q[tbl_eng_admit_i.slot] <= tbl_eng_admit_i.kind inside {KIND_READ_SHARED,
-                                                                        KIND_READ_UNIQUE,
-                                                                        KIND_UPGRADE};
-    end
-  end
-
-  assign eng_dir_hold_valid_o = slot_busy & slot_adds_q;
+  // Show the lines to which slots will add a holder, so the directory keeps their ways
+  assign eng_dir_hold_valid_o = slot_hold;
   assign eng_dir_hold_line_o = slot_line;
   assign eng_regs_events_o = events_q;
   assign eng_regs_protocol_error_o = protocol_error_q;
 
   // Status read only by the bound checker
   wire unused_status;
-  assign unused_status = ^{io_eng_stage_valid_i, slot_snoop_wait};
+  assign unused_status = ^{io_eng_stage_valid_i, slot_snoop_wait, slot_snoop_pending, slot_lost,
+                           slot_gone};
 
 endmodule

@@ -40,7 +40,10 @@ module bb_home_evict
 
     // Membership, events and errors
     output logic            [CACHES-1:0] evict_detached_o,
+    output logic            [CACHES-1:0] evict_lost_o,
     input  logic            [CACHES-1:0] eng_evict_snoop_busy_i,
+    input  slot_mask_t                   eng_evict_slot_busy_i,
+    input  slot_mask_t                   eng_evict_slot_end_i,
     output logic            [CACHES-1:0] evict_scrubbing_o,
     output evict_events_t                evict_regs_events_o,
     output protocol_error_t              evict_regs_protocol_error_o
@@ -50,6 +53,8 @@ module bb_home_evict
   localparam int unsigned FIFO_COUNT_W = $clog2(EVICT_FIFO_DEPTH + 1);
   localparam int unsigned EVQ_SLOT_W = $clog2(EVQ_DEPTH);
   localparam int unsigned BACKLOG_W = $clog2(EVQ_ENTRIES + 1) + 1;
+  localparam int unsigned INFLIGHT_W = 3;
+  localparam dir_set_t LAST_SET = dir_set_t'(DIR_SETS - 1);
 
   // Transaction IDs of the victim buffer and the power controller
   localparam txn_id_t TXN_VICTIM_FIRST = 4'd8;
@@ -61,6 +66,7 @@ module bb_home_evict
   typedef logic [EVQ_SLOT_W-1:0] evq_slot_t;
   typedef logic [BACKLOG_W-1:0] backlog_t;
   typedef logic [EVQ_ENTRIES-1:0] evq_mask_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_t;
 
   // Header FIFOs
   evict_hdr_t      [     CACHES-1:0][EVICT_FIFO_DEPTH-1:0] fifo_q;
@@ -88,6 +94,27 @@ module bb_home_evict
   cache_mask_t                                             queue_free;
   cache_mask_t                                             queue_enter;
   cache_mask_t                                             detached_q;
+  cache_mask_t                                             lost_q;
+  cache_mask_t                                             queue_empty;
+
+  // Scrub walk
+  cache_mask_t                                             recorded_q;
+  cache_mask_t                                             attach_wait;
+  cache_mask_t                                             scrubbing_q;
+  cache_mask_t                                             scrub_blocks;
+  cache_mask_t                                             walk_ready;
+  logic                                                    walk_start;
+  cache_id_t                                               walk_pick;
+  logic                                                    walk_active_q;
+  cache_id_t                                               walk_cache_q;
+  dir_set_t                                                walk_set_q;
+  logic                                                    walk_issued_q;
+  logic                                                    walk_end;
+  cache_mask_t                                             walk_done_q;
+  logic                                                    scrub_go;
+  logic                                                    scrub_sent_q;
+  inflight_t                                               scrub_inflight_q;
+  slot_mask_t                                              barrier_q;
 
   // Drain into the snoop filter
   cache_mask_t                                             issue_ready;
@@ -99,6 +126,8 @@ module bb_home_evict
 
   // Directory responses
   logic                                                    rsp_valid;
+  logic                                                    rsp_delta;
+  logic                                                    rsp_scrub;
   evq_id_t                                                 rsp_entry;
   cache_id_t                                               rsp_cache;
   logic                                                    rsp_writeback;
@@ -134,12 +163,14 @@ module bb_home_evict
       head_eviction[cache] = (head[cache].msg == EVMSG_WRITEBACK)
           || (head[cache].msg == EVMSG_EVICT_CLEAN);
       unique case (head[cache].msg)
-        EVMSG_WRITEBACK: head_go[cache] = queue_free[cache] && cport_evict_stage_full_i[cache];
-        EVMSG_EVICT_CLEAN: head_go[cache] = queue_free[cache];
+        EVMSG_WRITEBACK: begin
+          head_go[cache] = queue_free[cache] && cport_evict_stage_full_i[cache]
+              && !scrub_blocks[cache];
+        end
+        EVMSG_EVICT_CLEAN: head_go[cache] = queue_free[cache] && !scrub_blocks[cache];
         // DetachAck waits for the answer of a snoop sent before the cache was marked detached
         EVMSG_DETACH: head_go[cache] = !eng_evict_snoop_busy_i[cache];
-        // Attach is acknowledged at once because no scrub walk runs yet
-        EVMSG_ATTACH: head_go[cache] = 1'b1;
+        EVMSG_ATTACH: head_go[cache] = !recorded_q[cache] || walk_done_q[cache];
       endcase
       fifo_pop[cache] = (fifo_count_q[cache] != '0) && !cport_reset_i[cache]
           && cport_evict_dat_ready_i[cache] && head_go[cache];
@@ -237,8 +268,108 @@ module bb_home_evict
     end
   end
 
-  assign evict_detached_o  = detached_q;
-  assign evict_scrubbing_o = '0;
+  // Mark the lines of a reset cache lost until its scrub has ended
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      for (int unsigned cache = 0; cache < CACHES; cache++) begin
+        if (cport_reset_i[cache]) begin
+          lost_q[cache] <= 1'b1;
+        end else if (fifo_pop[cache] && (head[cache].msg == EVMSG_ATTACH)) begin
+          lost_q[cache] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign evict_detached_o = detached_q;
+  assign evict_lost_o     = lost_q;
+
+  // Find the Attach headers that wait for a scrub
+  // A cache that has not been attached since the home's reset is recorded nowhere, because the
+  // clear walk emptied the snoop filter, so its Attach needs no scrub.
+  always_comb begin
+    for (int unsigned cache = 0; cache < CACHES; cache++) begin
+      queue_empty[cache] = entry_valid_q[cache*EVQ_DEPTH+:EVQ_DEPTH] == '0;
+      attach_wait[cache] = (fifo_count_q[cache] != '0) && (head[cache].msg == EVMSG_ATTACH)
+          && recorded_q[cache] && !cport_reset_i[cache];
+      walk_ready[cache] = attach_wait[cache] && !walk_done_q[cache] && queue_empty[cache];
+      scrub_blocks[cache] = (walk_cache_q == cache_id_t'(cache))
+          && (walk_active_q || (scrub_inflight_q != '0));
+    end
+  end
+
+  assign walk_start = !walk_active_q && (scrub_inflight_q == '0) && (walk_ready != '0);
+  assign walk_pick  = round_robin(walk_ready, walk_cache_q + 1'b1);
+  assign walk_end   = walk_active_q && walk_issued_q && (scrub_inflight_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recorded_q  <= '0;
+      scrubbing_q <= '0;
+      walk_done_q <= '0;
+    end else begin
+      for (int unsigned cache = 0; cache < CACHES; cache++) begin
+        scrubbing_q[cache] <= attach_wait[cache] && !fifo_pop[cache];
+        if (fifo_pop[cache] && (head[cache].msg == EVMSG_ATTACH)) begin
+          recorded_q[cache] <= 1'b1;
+        end
+        if (cport_reset_i[cache] || fifo_pop[cache]) begin
+          walk_done_q[cache] <= 1'b0;
+        end else if (walk_end && (walk_cache_q == cache_id_t'(cache))) begin
+          walk_done_q[cache] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign evict_scrubbing_o = scrubbing_q;
+
+  // Walk every set, one scrub op every other cycle, and stop when the cache is reset again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_cache_q  <= '0;
+      walk_set_q    <= '0;
+      walk_issued_q <= 1'b0;
+    end else if (walk_start) begin
+      walk_active_q <= 1'b1;
+      walk_cache_q  <= walk_pick;
+      walk_set_q    <= '0;
+      walk_issued_q <= 1'b0;
+    end else if (walk_active_q && cport_reset_i[walk_cache_q]) begin
+      walk_active_q <= 1'b0;
+    end else if (walk_end) begin
+      walk_active_q <= 1'b0;
+    end else if (scrub_go) begin
+      walk_set_q    <= walk_set_q + 1'b1;
+      walk_issued_q <= walk_set_q == LAST_SET;
+    end
+  end
+
+  // Wait for every slot that was busy when the walk started to end once
+  // A slot admitted before the reset can hold the cache's InvalidData of a line it still owns in
+  // the snoop filter, and a scrub op would count that line lost. Slots admitted later see the
+  // cache detached and never snoop it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_q <= '0;
+    end else if (walk_start) begin
+      barrier_q <= eng_evict_slot_busy_i & ~eng_evict_slot_end_i;
+    end else begin
+      barrier_q <= barrier_q & ~eng_evict_slot_end_i;
+    end
+  end
+
+  // Count the scrub ops not yet answered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_inflight_q <= '0;
+    end else begin
+      scrub_inflight_q <= scrub_inflight_q + inflight_t'(scrub_go) - inflight_t'(rsp_scrub);
+    end
+  end
 
   // Pick the oldest unsent entry of one cache
   always_comb begin
@@ -247,23 +378,35 @@ module bb_home_evict
     end
   end
 
-  assign issue_go   = dir_evict_op_ready_i && dir_evict_init_done_i && (issue_ready != '0);
+  // A scrub op goes first, but never in two cycles in a row, so deltas and lookups keep moving
+  assign scrub_go = dir_evict_op_ready_i && dir_evict_init_done_i && walk_active_q
+      && !walk_issued_q && !scrub_sent_q && !cport_reset_i[walk_cache_q] && (barrier_q == '0);
+  assign issue_go = dir_evict_op_ready_i && dir_evict_init_done_i && (issue_ready != '0)
+      && !scrub_go;
   assign issue_pick = round_robin(issue_ready, issue_rr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_rr_q <= '0;
-      op_valid_q <= 1'b0;
+      issue_rr_q   <= '0;
+      op_valid_q   <= 1'b0;
+      scrub_sent_q <= 1'b0;
     end else begin
-      op_valid_q <= issue_go;
+      op_valid_q   <= issue_go || scrub_go;
+      scrub_sent_q <= scrub_go;
       if (issue_go) begin
         issue_rr_q <= issue_pick + 1'b1;
       end
     end
   end
 
+  // A scrub op names a free entry of its cache's queue, which takes no eviction meanwhile
   always_ff @(posedge clk_i) begin
-    if (issue_go) begin
+    if (scrub_go) begin
+      op_q.op    <= EVOP_SCRUB;
+      op_q.entry <= evq_id_t'({walk_cache_q, evq_slot_t'(0)});
+      op_q.cache <= walk_cache_q;
+      op_q.line  <= line_addr_t'(walk_set_q);
+    end else if (issue_go) begin
       op_q.op    <= EVOP_DELTA;
       op_q.entry <= send_entry[issue_pick];
       op_q.cache <= issue_pick;
@@ -274,20 +417,22 @@ module bb_home_evict
   assign evict_dir_op_valid_o = op_valid_q;
   assign evict_dir_op_o = op_q;
 
-  // Retire the entry named by a directory response
+  // Retire the entry named by a directory response, unless it answers a scrub op
   assign rsp_valid = dir_evict_rsp_valid_i;
+  assign rsp_delta = rsp_valid && entry_valid_q[rsp_entry];
+  assign rsp_scrub = rsp_valid && !entry_valid_q[rsp_entry];
   assign rsp_entry = dir_evict_rsp_i.entry;
   assign rsp_cache = cache_id_t'(rsp_entry >> EVQ_SLOT_W);
   assign rsp_writeback = entry_writeback_q[rsp_entry];
 
   // Write a recorded writeback in the response cycle, while the entry still blocks the line
   always_comb begin
-    evict_mem_write_valid_o = rsp_valid && rsp_writeback && dir_evict_rsp_i.recorded;
+    evict_mem_write_valid_o = rsp_delta && rsp_writeback && dir_evict_rsp_i.recorded;
     evict_mem_write_o = '0;
     evict_mem_write_o.cache = rsp_cache;
     evict_mem_write_o.line = entry_line_q[rsp_entry];
     for (int unsigned cache = 0; cache < CACHES; cache++) begin
-      evict_cport_stage_drop_o[cache] = rsp_valid && rsp_writeback
+      evict_cport_stage_drop_o[cache] = rsp_delta && rsp_writeback
           && !dir_evict_rsp_i.recorded && (rsp_cache == cache_id_t'(cache));
     end
   end
@@ -300,7 +445,7 @@ module bb_home_evict
       alloc_q       <= '0;
       send_q        <= '0;
     end else begin
-      if (rsp_valid) begin
+      if (rsp_delta) begin
         entry_valid_q[rsp_entry] <= 1'b0;
         entry_sent_q[rsp_entry]  <= 1'b0;
       end

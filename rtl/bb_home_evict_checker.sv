@@ -36,7 +36,21 @@ module bb_home_evict_checker
     input logic       [        EVQ_ENTRIES-1:0]                                 entry_writeback_q,
     input line_addr_t [        EVQ_ENTRIES-1:0]                                 entry_line_q,
     input logic       [$clog2(EVQ_ENTRIES+1):0]                                 writeback_backlog_q,
-    input logic       [$clog2(EVQ_ENTRIES+1):0]                                 clean_backlog_q
+    input logic       [$clog2(EVQ_ENTRIES+1):0]                                 clean_backlog_q,
+
+    input logic       [CACHES-1:0] detached_q,
+    input logic       [CACHES-1:0] lost_q,
+    input logic       [CACHES-1:0] recorded_q,
+    input logic       [CACHES-1:0] walk_done_q,
+    input logic                    walk_active_q,
+    input cache_id_t               walk_cache_q,
+    input logic       [       2:0] scrub_inflight_q,
+    input logic                    rsp_delta,
+    input logic                    rsp_scrub,
+    input slot_mask_t              barrier_q,
+    input logic                    walk_start,
+    input slot_mask_t              eng_evict_slot_busy_i,
+    input slot_mask_t              eng_evict_slot_end_i
 );
 
   logic op_ready_q;
@@ -80,9 +94,74 @@ module bb_home_evict_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fifo_overflow[cache] |=> evict_regs_protocol_error_o.valid);
 
-    a_no_scrub :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !evict_scrubbing_o[cache]);
+    // Check that AttachAck waits for the scrub of a recorded cache
+    a_attach_ack_after_walk :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (evict_cport_dat_valid_o[cache] && (evict_cport_dat_o[cache].msg == DAT_ATTACH_ACK))
+        |-> (!recorded_q[cache] || walk_done_q[cache])
+        && !(walk_active_q && (walk_cache_q == cache_id_t'(cache))));
+
+    a_scrubbing_recorded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        evict_scrubbing_o[cache] |-> recorded_q[cache]);
+
+    a_walk_done_scrubbing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        walk_done_q[cache] |-> evict_scrubbing_o[cache]);
+
+    // Check that a cache with lost lines stays detached
+    a_lost_detached :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lost_q[cache] |-> detached_q[cache]);
+
+    a_lost_in_reset :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cport_reset_i[cache] |=> lost_q[cache]);
   end
+
+  // Check that scrub ops come only from the walk, every other cycle, naming a free entry
+  a_scrub_in_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_dir_op_valid_o && (evict_dir_op_o.op == EVOP_SCRUB) |-> $past(
+      walk_active_q
+  ) && (evict_dir_op_o.cache == walk_cache_q) && recorded_q[evict_dir_op_o.cache]);
+
+  a_scrub_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_dir_op_valid_o && (evict_dir_op_o.op == EVOP_SCRUB) |=>
+      !(evict_dir_op_valid_o && (evict_dir_op_o.op == EVOP_SCRUB)));
+
+  a_scrub_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_dir_op_valid_o && (evict_dir_op_o.op == EVOP_SCRUB) |->
+      !entry_valid_q[evict_dir_op_o.entry] && (evict_dir_op_o.cache == cache_id_t'(
+      evict_dir_op_o.entry >> $clog2(
+      EVQ_DEPTH
+  ))) && (evict_dir_op_o.line[LINE_ADDR_W-1:DIR_SET_W] == '0));
+
+  // Check that the first scrub op waits for the slots that were busy when the walk started
+  a_scrub_after_barrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evict_dir_op_valid_o && (evict_dir_op_o.op == EVOP_SCRUB) |-> $past(
+      barrier_q == '0
+  ));
+
+  a_barrier_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (barrier_q & ~eng_evict_slot_busy_i) == '0);
+
+  a_barrier_shrinks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_start |=> (barrier_q & ~$past(
+      barrier_q & ~eng_evict_slot_end_i
+  )) == '0);
+
+  a_scrub_walk_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(walk_done_q));
+
+  a_scrub_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_scrub |-> (scrub_inflight_q != '0) && !dir_evict_rsp_i.recorded);
+
+  a_scrub_inflight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_inflight_q <= 3'd6);
 
   for (genvar entry = 0; entry < EVQ_ENTRIES; entry++) begin : g_entry
     // Check that an entry stays pending until its delta is applied
@@ -106,21 +185,20 @@ module bb_home_evict_checker
 
   a_op_names_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evict_dir_op_valid_o |-> entry_valid_q[evict_dir_op_o.entry]
-      && (evict_dir_op_o.op == EVOP_DELTA) && (evict_dir_op_o.line == entry_line_q[evict_dir_op_o.entry])
+      evict_dir_op_valid_o && (evict_dir_op_o.op == EVOP_DELTA) |-> entry_valid_q[evict_dir_op_o.entry]
+      && (evict_dir_op_o.line == entry_line_q[evict_dir_op_o.entry])
       && (evict_dir_op_o.cache == cache_id_t'(evict_dir_op_o.entry >> $clog2(
       EVQ_DEPTH
   ))));
 
   a_response_names_sent_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dir_evict_rsp_valid_i |-> entry_valid_q[dir_evict_rsp_i.entry]
-      && entry_sent_q[dir_evict_rsp_i.entry]);
+      rsp_delta |-> entry_sent_q[dir_evict_rsp_i.entry]);
 
   // Check that a recorded writeback is written and any other is dropped
   a_write_or_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dir_evict_rsp_valid_i && entry_writeback_q[dir_evict_rsp_i.entry])
+      (rsp_delta && entry_writeback_q[dir_evict_rsp_i.entry])
       ? (evict_mem_write_valid_o == dir_evict_rsp_i.recorded)
         && ((evict_cport_stage_drop_o != '0) == !dir_evict_rsp_i.recorded)
       : !evict_mem_write_valid_o && (evict_cport_stage_drop_o == '0));

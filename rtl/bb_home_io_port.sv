@@ -26,6 +26,7 @@ module bb_home_io_port
 
     // Endpoint state
     input  logic dir_io_init_done_i,
+    input  logic tbl_io_quiet_i,
     output logic io_reset_o,
     output logic io_regs_protocol_error_o,
 
@@ -107,6 +108,8 @@ module bb_home_io_port
   logic                            req_pending_en;
   logic                            req_credit_d;
   logic                            req_credit_q;
+  logic                            req_open;
+  logic                            req_open_q;
 
   credit_t                         rsp_credit_count;
   logic                            rsp_push;
@@ -290,8 +293,19 @@ module bb_home_io_port
     end
   end
 
+  // Hold the credits of a new session until the table has no request left of the old one
+  assign req_open = req_open_q || tbl_io_quiet_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_open_q <= 1'b0;
+    end else begin
+      req_open_q <= both_up_d && req_open;
+    end
+  end
+
   assign req_owed = req_pending_q + req_return;
-  assign req_credit_d = both_up_d && (req_owed != '0);
+  assign req_credit_d = both_up_d && req_open && (req_owed != '0);
   assign req_pending_d = both_up_d ? (req_owed - credit_t'(req_credit_d))
       : credit_t'(IOREQ_CREDITS);
   assign req_pending_en = !both_up_d || (req_return != '0) || req_credit_d;

@@ -16,6 +16,7 @@ module bb_home_io_port_checker
     input logic         home_io_rsp_valid_o,
     input io_rsp_flit_t home_io_rsp_o,
     input logic         io_home_rsp_credit_i,
+    input logic         tbl_io_quiet_i,
     input logic         io_reset_o,
     input logic         io_regs_protocol_error_o,
     input logic         io_tbl_req_valid_o,
@@ -40,6 +41,7 @@ module bb_home_io_port_checker
     input logic                              stage_full,
     input logic [                DWORDS-1:0] stage_mask_q,
     input logic [              CREDIT_W-1:0] req_pending_q,
+    input logic                              req_open,
     input logic [              CREDIT_W-1:0] rsp_credit_count,
     input logic                              rsp_send,
     input logic [$clog2(EGRESS_DEPTH+1)-1:0] rsp_fill_q
@@ -52,6 +54,7 @@ module bb_home_io_port_checker
   tally_t req_out_q;
   tally_t table_held_q;
   tally_t req_sum;
+  logic   quiet_seen_q;
 
   // Count credits held by the agent and headers held by the table
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,6 +76,17 @@ module bb_home_io_port_checker
       stage_mask_q
   ));
 
+  // Note whether the table has shown the port quiet since the agent's link rose
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_seen_q <= 1'b0;
+    end else if (!io_home_link_up_i) begin
+      quiet_seen_q <= 1'b0;
+    end else if (tbl_io_quiet_i) begin
+      quiet_seen_q <= 1'b1;
+    end
+  end
+
   // Check that every granted credit is accounted for within a link session
   a_req_credits_conserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -91,7 +105,13 @@ module bb_home_io_port_checker
 
   a_req_credit_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (both_up_d && (req_pending_q != '0)) |=> home_io_req_credit_o);
+      (both_up_d && req_open && (req_pending_q != '0)) |=> home_io_req_credit_o);
+
+  // Check no IOREQ credit of a new session returns before the table's entries of the port are gone
+  a_req_credit_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) home_io_req_credit_o |-> $past(
+      quiet_seen_q || tbl_io_quiet_i
+  ));
 
   // Check IORSP is sent only against a credit
   a_rsp_send_has_credit :

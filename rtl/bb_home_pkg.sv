@@ -13,12 +13,14 @@ package bb_home_pkg;
   localparam int unsigned PORTS = CACHES + 1;
   localparam int unsigned PORT_W = 3;
   localparam logic [PORT_W-1:0] IO_PORT = 3'd4;
+  localparam logic [PORT_W-1:0] HOME_PORT = 3'd5;
   localparam int unsigned CACHE_TXNS = 8;
   localparam int unsigned IO_TXNS = 16;
   localparam int unsigned IO_TXN_W = 4;
 
   // Request table, transaction slots and ACK-wait table
-  localparam int unsigned TABLE_ENTRIES = CACHES * CACHE_TXNS + IO_TXNS;
+  localparam int unsigned BACK_INVAL_ENTRIES = 4;
+  localparam int unsigned TABLE_ENTRIES = CACHES * CACHE_TXNS + IO_TXNS + BACK_INVAL_ENTRIES;
   localparam int unsigned TABLE_W = 6;
   localparam int unsigned REQ_FIFO_DEPTH = CACHE_TXNS;
   localparam int unsigned IO_FIFO_DEPTH = IO_TXNS;
@@ -156,7 +158,8 @@ package bb_home_pkg;
     KIND_UPGRADE      = 3'd2,
     KIND_ATOMIC       = 3'd3,
     KIND_READ_ONCE    = 3'd4,
-    KIND_WRITE_UNIQUE = 3'd5
+    KIND_WRITE_UNIQUE = 3'd5,
+    KIND_BACK_INVAL   = 3'd6
   } req_kind_e;
 
   // Request header, port to request table
@@ -227,11 +230,13 @@ package bb_home_pkg;
   } dir_lookup_t;
 
   typedef struct packed {
-    slot_id_t  slot;
-    logic      hit;
-    logic      full;
-    dir_way_t  way;
+    slot_id_t   slot;
+    logic       hit;
+    logic       full;
+    logic       lost;
+    dir_way_t   way;
     dir_state_t state;
+    line_addr_t victim;
   } dir_lookup_rsp_t;
 
   typedef struct packed {
@@ -240,6 +245,7 @@ package bb_home_pkg;
     cache_mask_t add;
     owner_op_e   owner_op;
     cache_id_t   owner;
+    logic        lost;
   } dir_delta_t;
 
   typedef struct packed {
@@ -297,6 +303,7 @@ package bb_home_pkg;
     logic        cache_to_cache;
     logic        line_lost;
   } engine_events_t;
+  typedef logic [DIR_WAY_W:0] lost_count_t;
 
   typedef struct packed {
     logic writeback;

@@ -23,12 +23,13 @@ module bb_home_regs
     output logic                    regs_apb_pslverr_o,
 
     // Status
-    input logic              dir_regs_init_done_i,
-    input logic [CACHES-1:0] cport_regs_link_up_i,
-    input logic              io_regs_link_up_i,
-    input logic [CACHES-1:0] evict_regs_detached_i,
-    input logic [CACHES-1:0] evict_regs_scrubbing_i,
-    input logic              eng_regs_busy_i,
+    input logic                     dir_regs_init_done_i,
+    input logic        [CACHES-1:0] cport_regs_link_up_i,
+    input logic                     io_regs_link_up_i,
+    input logic        [CACHES-1:0] evict_regs_detached_i,
+    input logic        [CACHES-1:0] evict_regs_scrubbing_i,
+    input lost_count_t              dir_regs_lost_count_i,
+    input logic                     eng_regs_busy_i,
 
     // Events
     input table_events_t  tbl_regs_events_i,
@@ -50,7 +51,7 @@ module bb_home_regs
   localparam int unsigned COUNTERS = 15;
   localparam int unsigned ERRORS = 4;
   localparam int unsigned COUNT_INDEX_W = 6;
-  localparam int unsigned STEP_W = $clog2(CACHES + 1);
+  localparam int unsigned STEP_W = DIR_WAY_W + 1;
 
   // Register offsets
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -260,7 +261,7 @@ module bb_home_regs
     error_set[ERROR_PROTOCOL] = protocol_any;
     error_set[ERROR_MEM_READ] = mem_regs_read_error_i;
     error_set[ERROR_MEM_WRITE] = mem_regs_write_error_i;
-    error_set[ERROR_LINE_LOST] = eng_regs_events_i.line_lost;
+    error_set[ERROR_LINE_LOST] = (dir_regs_lost_count_i != '0) || eng_regs_events_i.line_lost;
   end
 
   assign error_clear = (access_write && hit_error) ? write_data[ERRORS-1:0] : '0;
@@ -312,7 +313,8 @@ module bb_home_regs
     count_step[COUNT_MEM_READ] = step_t'(mem_regs_events_i.read);
     count_step[COUNT_MEM_WRITE] = step_t'(mem_regs_events_i.write);
     count_step[COUNT_CACHE_TO_CACHE] = step_t'(eng_regs_events_i.cache_to_cache);
-    count_step[COUNT_LINE_LOST] = step_t'(eng_regs_events_i.line_lost);
+    count_step[COUNT_LINE_LOST] = step_t'(dir_regs_lost_count_i) +
+        step_t'(eng_regs_events_i.line_lost);
   end
 
   assign count_clear = (access_write && hit_count_clear) ? write_data[COUNTERS-1:0] : '0;

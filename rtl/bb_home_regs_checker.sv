@@ -23,8 +23,16 @@ module bb_home_regs_checker
     input logic       mapped,
     input logic [3:0] error_q,
     input logic [3:0] irq_enable_q,
-    input logic       error_port_valid_q
+    input logic       error_port_valid_q,
+
+    input lost_count_t                              dir_regs_lost_count_i,
+    input engine_events_t                           eng_regs_events_i,
+    input logic           [14:0]                    count_clear,
+    input logic           [14:0][EVENT_COUNT_W-1:0] count_q
 );
+
+  localparam int unsigned COUNT_LINE_LOST = 14;
+  localparam int unsigned ERROR_LINE_LOST = 3;
 
   logic                  start_q;
   logic                  mapped_q;
@@ -80,6 +88,23 @@ module bb_home_regs_checker
   // Check the interrupt and the error port
   a_irq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) regs_irq_o == |(error_q & irq_enable_q));
+
+  // Event fields counted elsewhere
+  wire unused_events;
+  assign unused_events = ^{eng_regs_events_i.snoops_sent, eng_regs_events_i.no_snoop,
+                           eng_regs_events_i.back_invalidate, eng_regs_events_i.cache_to_cache};
+
+  // Check that lost lines set the error and step their counter by their number
+  a_line_lost_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dir_regs_lost_count_i != '0) || eng_regs_events_i.line_lost |=> error_q[ERROR_LINE_LOST]);
+
+  a_line_lost_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !count_clear[COUNT_LINE_LOST] |=> count_q[COUNT_LINE_LOST] == $past(
+      count_q[COUNT_LINE_LOST] + EVENT_COUNT_W'(dir_regs_lost_count_i)
+      + EVENT_COUNT_W'(eng_regs_events_i.line_lost)
+  ));
 
   a_error_port_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) error_port_valid_q |-> error_q[0]);

@@ -21,14 +21,17 @@ module bb_home_slot
     output logic                         no_snoop_o,
 
     // Identity
-    output logic       busy_o,
-    output line_addr_t line_o,
-    output cache_id_t  cache_o,
-    output snp_msg_e   snp_msg_o,
-    input  logic       evict_match_i,
+    output logic        busy_o,
+    output line_addr_t  line_o,
+    output cache_id_t   cache_o,
+    output snp_msg_e    snp_msg_o,
+    input  logic        evict_match_i,
+    input  cache_mask_t cache_gone_i,
+    input  logic        io_gone_i,
 
     // Snoops
     output cache_mask_t              snp_req_o,
+    input  cache_mask_t              snp_taken_i,
     input  logic        [CACHES-1:0] srsp_valid_i,
     input  srsp_flit_t  [CACHES-1:0] srsp_i,
     input  logic        [CACHES-1:0] srsp_kill_i,
@@ -60,6 +63,7 @@ module bb_home_slot
     // Cache answers
     output logic      dat_req_o,
     output dat_flit_t dat_o,
+    output logic      dat_started_o,
     input  logic      dat_grant_i,
     input  logic      dat_drop_i,
     output logic      fwd_valid_o,
@@ -77,10 +81,15 @@ module bb_home_slot
     output logic done_o,
     output logic ack_o,
     output logic cache_to_cache_o,
+    output logic back_invalidate_o,
     output logic line_lost_o,
+    output logic hold_o,
 
     // Status for the checker
-    output cache_mask_t snoop_wait_o
+    output cache_mask_t snoop_wait_o,
+    output cache_mask_t snoop_pending_o,
+    output logic        lost_o,
+    output logic        gone_o
 );
 
   typedef enum logic [1:0] {
@@ -94,7 +103,8 @@ module bb_home_slot
     ANS_GRANT     = 3'd1,
     ANS_ATOMIC    = 3'd2,
     ANS_READ_DATA = 3'd3,
-    ANS_COMP      = 3'd4
+    ANS_COMP      = 3'd4,
+    ANS_NONE      = 3'd5
   } answer_e;
 
   typedef logic [DWORDS-1:0] beat_mask_t;
@@ -114,6 +124,7 @@ module bb_home_slot
   strb_t                    strb_q;
   data_t                    data_q;
   cache_mask_t              requester_q;
+  logic                     io_q;
   logic                     invalidate_q;
   logic                     full_strb_q;
 
@@ -130,6 +141,24 @@ module bb_home_slot
   logic                     owner_wait_d;
   cache_id_t                owner_q;
   cache_id_t                owner_d;
+  logic                     owner_known_q;
+  logic                     owner_known_d;
+  logic                     hit_q;
+  logic                     hit_d;
+  logic                     lost_q;
+  logic                     lost_d;
+  logic                     lost_counted_q;
+  logic                     lost_counted_d;
+  logic                     owner_removed_q;
+  logic                     owner_removed_d;
+  logic                     requester_owned_q;
+  logic                     requester_owned_d;
+  logic                     gone_q;
+  logic                     gone_d;
+  logic                     dirty_q;
+  logic                     dirty_d;
+  cache_mask_t              pending_q;
+  cache_mask_t              pending_d;
   cache_mask_t              rest_q;
   cache_mask_t              rest_d;
   logic                     snoop_data_q;
@@ -173,9 +202,11 @@ module bb_home_slot
 
   logic                     lookup_take;
   logic                     lookup_read;
+  answer_e                  lookup_answer;
   cache_mask_t              lookup_targets;
   cache_mask_t              presence;
   cache_mask_t              owner_mask;
+  cache_mask_t              lost_owner;
   cache_mask_t              others;
   logic                     recorded;
   logic                     owner_other;
@@ -186,6 +217,12 @@ module bb_home_slot
   srsp_flit_t               owner_rsp;
   logic                     owner_data;
   logic                     owner_kill;
+  logic                     owner_lost;
+  logic                     owner_gone_before;
+  cache_mask_t              second_round;
+  logic                     port_gone;
+  logic                     gone_rise;
+  logic                     read_go;
   logic                     take_snoop_data;
   logic                     data_beat_valid;
   dword_t                   data_beat;
@@ -201,8 +238,15 @@ module bb_home_slot
   logic                     answer_taken;
   logic                     fwd_err;
   logic                     first_error;
-  logic                     lost;
   logic                     done;
+  logic                     answer_sent_q;
+  logic                     late_drop;
+
+  // Answers that need the line from memory when no snoop supplies it
+  function automatic logic answer_reads(answer_e answer, logic full_strb);
+    return (answer == ANS_FILL) || (answer == ANS_READ_DATA) || (answer == ANS_ATOMIC) ||
+           ((answer == ANS_COMP) && !full_strb);
+  endfunction
 
   assign lookup_take = lookup_valid_i && (phase_q == PH_LOOKUP);
   assign snoops_done = snoop_wait_q == '0;
@@ -210,29 +254,52 @@ module bb_home_slot
   // Decode the lookup
   assign presence    = lookup_i.state.presence;
   assign owner_mask  = lookup_i.state.owned ? cache_mask_t'(1) << lookup_i.state.owner : '0;
+  assign lost_owner  = cache_mask_t'(1) << lookup_i.state.owner;
   assign recorded    = |(presence & requester_q);
   assign others      = presence & ~requester_q;
   assign owner_other = |(owner_mask & ~requester_q);
 
-  // Choose the snoop targets and the first memory read
+  // Choose the answer, the snoop targets and the first memory read
   always_comb begin
     lookup_targets = (presence | owner_mask) & ~requester_q;
     lookup_read    = 1'b0;
+    lookup_answer  = ANS_NONE;
     case (kind_q)
       KIND_READ_SHARED: begin
         lookup_targets = owner_mask & ~requester_q;
         lookup_read    = !owner_other;
+        lookup_answer  = ANS_FILL;
       end
       KIND_READ_ONCE: begin
         lookup_targets = owner_mask;
         lookup_read    = !lookup_i.state.owned;
+        lookup_answer  = ANS_READ_DATA;
       end
-      KIND_READ_UNIQUE: lookup_read = !owner_other;
-      KIND_UPGRADE: lookup_read = !recorded && !owner_other;
-      KIND_ATOMIC: lookup_read = !lookup_i.state.owned;
-      KIND_WRITE_UNIQUE: lookup_read = !lookup_i.state.owned && !full_strb_q;
-      default: lookup_read = 1'b0;
+      KIND_READ_UNIQUE: begin
+        lookup_read   = !owner_other;
+        lookup_answer = ANS_FILL;
+      end
+      KIND_UPGRADE: begin
+        lookup_read   = !recorded && !owner_other;
+        lookup_answer = recorded ? ANS_GRANT : ANS_FILL;
+      end
+      KIND_ATOMIC: begin
+        lookup_read   = !lookup_i.state.owned;
+        lookup_answer = ANS_ATOMIC;
+      end
+      KIND_WRITE_UNIQUE: begin
+        lookup_read   = !lookup_i.state.owned && !full_strb_q;
+        lookup_answer = ANS_COMP;
+      end
+      default: ;
     endcase
+
+    // Invalidate every other holder of a lost line and read memory only once they have answered
+    if (lookup_i.lost) begin
+      lookup_targets = others;
+      lookup_read    = (others == '0) && answer_reads(lookup_answer, full_strb_q);
+    end
+
     if (lookup_i.full) begin
       lookup_targets = '0;
       lookup_read    = 1'b0;
@@ -245,8 +312,32 @@ module bb_home_slot
   assign owner_data = (owner_rsp.msg == SRSP_INVALID_DATA) || (owner_rsp.msg == SRSP_OWNED_DATA);
   assign owner_kill = srsp_kill_i[owner_q];
 
-  // A response cut by an endpoint reset after its first data flit has lost the line
-  assign lost = owner_flit && owner_kill && !owner_wait_q && snoop_data_q && snoop_wait_q[owner_q];
+  // The owner's answer was killed by its endpoint reset, so the line is lost
+  assign owner_lost = owner_flit && owner_kill && owner_known_q && snoop_wait_q[owner_q];
+
+  // A delta without the lost mark already took the owner out of the snoop filter, so no later
+  // delta or scrub can count the line, and the slot counts it itself
+  assign owner_gone_before = owner_removed_q || (delta_grant_i && delta_o.remove[owner_q]);
+
+  // Holders that a SnpShared left in place are invalidated once the line is lost
+  assign second_round = invalidate_q ? '0 : rest_q;
+
+  // Notice the reset of the requesting port
+  assign port_gone = (kind_q != KIND_BACK_INVAL) && (io_q ? io_gone_i : cache_gone_i[cache_q]);
+  assign gone_rise = port_gone && (phase_q != PH_IDLE) && !done && !gone_q;
+
+  // The cache port drops a flit taken in the cycle its link falls, one cycle before the reset
+  // shows here. A last flit sent then never reached the queue, so the slot stays and completes
+  // without its answer.
+  assign late_drop = answer_sent_q && port_gone && !gone_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_sent_q <= 1'b0;
+    end else begin
+      answer_sent_q <= dat_grant_i || fwd_taken_i;
+    end
+  end
 
   assign take_snoop_data = owner_flit && owner_data && !owner_kill && (snoop_data_q || owner_wait_q);
 
@@ -269,6 +360,9 @@ module bb_home_slot
   assign tail_clear = !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
                       !delta_req_q && (delta_count_q == '0) &&
                       (!answer_ack || tbl_ack_wait_ready_i);
+
+  // A lost line is read only after every answer is in
+  assign read_go = read_req_q && !evict_match_i && (!lost_q || snoops_done);
   assign last_flit = (~sent_q != '0) && ((~sent_q & (~sent_q - 1'b1)) == '0);
   assign fill_ready = valid_q & ~sent_q;
 
@@ -318,47 +412,70 @@ module bb_home_slot
 
   // Next state
   always_comb begin
-    phase_d        = phase_q;
-    retry_d        = 1'b0;
-    answer_d       = answer_q;
-    state_d        = state_q;
-    snoop_wait_d   = snoop_wait_q & ~(srsp_valid_i & last_flits(srsp_i));
-    answer_wait_d  = answer_wait_q & ~srsp_valid_i;
-    owner_wait_d   = owner_wait_q;
-    owner_d        = owner_q;
-    rest_d         = rest_q;
-    snoop_data_d   = snoop_data_q;
-    read_req_d     = read_req_q;
-    read_wait_d    = read_wait_q;
-    err_d          = err_q;
-    write_plan_d   = write_plan_q;
-    write_pushed_d = write_pushed_q;
-    write_wait_d   = write_wait_q;
-    delta_req_d    = delta_req_q;
-    delta_base_d   = delta_base_q;
-    delta_count_d  = delta_count_q;
-    remove_d       = remove_q;
-    add_d          = add_q;
-    owner_op_d     = owner_op_q;
-    amo_done_d     = amo_done_q;
-    dropped_d      = dropped_q;
-    valid_d        = valid_q;
-    sent_d         = sent_q;
+    phase_d           = phase_q;
+    retry_d           = 1'b0;
+    answer_d          = answer_q;
+    state_d           = state_q;
+    snoop_wait_d      = snoop_wait_q & ~(srsp_valid_i & last_flits(srsp_i));
+    answer_wait_d     = answer_wait_q & ~srsp_valid_i;
+    owner_wait_d      = owner_wait_q;
+    owner_d           = owner_q;
+    owner_known_d     = owner_known_q;
+    hit_d             = hit_q;
+    lost_d            = lost_q;
+    lost_counted_d    = lost_counted_q || (delta_grant_i && delta_o.lost);
+    owner_removed_d   = owner_gone_before;
+    requester_owned_d = requester_owned_q;
+    gone_d            = gone_q;
+    dirty_d           = dirty_q;
+    pending_d         = snp_req_o & ~snp_taken_i;
+    rest_d            = rest_q;
+    snoop_data_d      = snoop_data_q;
+    read_req_d        = read_req_q;
+    read_wait_d       = read_wait_q;
+    err_d             = err_q;
+    write_plan_d      = write_plan_q;
+    write_pushed_d    = write_pushed_q;
+    write_wait_d      = write_wait_q;
+    delta_req_d       = delta_req_q;
+    delta_base_d      = delta_base_q;
+    delta_count_d     = delta_count_q;
+    remove_d          = remove_q;
+    add_d             = add_q;
+    owner_op_d        = owner_op_q;
+    amo_done_d        = amo_done_q;
+    dropped_d         = dropped_q;
+    valid_d           = valid_q;
+    sent_d            = sent_q;
+
+    // Track the directory delta
+    if (delta_grant_i) begin
+      delta_req_d  = 1'b0;
+      delta_base_d = 1'b1;
+    end
+    if (delta_grant_i && !delta_done_i) begin
+      delta_count_d = delta_count_q + 2'd1;
+    end else if (delta_done_i && !delta_grant_i) begin
+      delta_count_d = delta_count_q - 2'd1;
+    end
 
     // Plan from the lookup, or give the slot back when the set is full
     if (lookup_take && lookup_i.full) begin
       phase_d = PH_IDLE;
       retry_d = 1'b1;
     end else if (lookup_take) begin
-      phase_d       = PH_RUN;
-      snoop_wait_d  = lookup_targets;
-      answer_wait_d = lookup_targets;
-      owner_d       = lookup_i.state.owner;
-      rest_d        = presence & ~requester_q & ~owner_mask;
-      read_wait_d   = lookup_read;
+      phase_d           = PH_RUN;
+      answer_d          = lookup_answer;
+      snoop_wait_d      = lookup_targets;
+      answer_wait_d     = lookup_targets;
+      owner_d           = lookup_i.state.owner;
+      owner_known_d     = lookup_i.state.owned;
+      hit_d             = lookup_i.hit;
+      requester_owned_d = (owner_mask & requester_q) != '0;
+      rest_d            = presence & ~requester_q & ~owner_mask;
+      read_wait_d       = lookup_read;
       case (kind_q)
         KIND_READ_SHARED: begin
-          answer_d     = ANS_FILL;
           owner_wait_d = owner_other;
           state_d      = (others == '0) ? ST_E : ST_S;
           delta_req_d  = !owner_other;
@@ -372,34 +489,55 @@ module bb_home_slot
           end
         end
         KIND_READ_UNIQUE, KIND_UPGRADE: begin
-          answer_d     = (kind_q == KIND_UPGRADE) && recorded ? ANS_GRANT : ANS_FILL;
-          owner_wait_d = owner_other && !((kind_q == KIND_UPGRADE) && recorded);
-          state_d      = (kind_q == KIND_UPGRADE) && recorded ? ST_M : ST_E;
+          // The data of an owner is kept even for an UpgradeGrant, in case the requester is reset
+          owner_wait_d = owner_other;
+          state_d      = (lookup_answer == ANS_GRANT) ? ST_M : ST_E;
           delta_req_d  = 1'b1;
           remove_d     = others;
           add_d        = requester_q;
           owner_op_d   = OWNER_SET;
         end
         KIND_ATOMIC, KIND_WRITE_UNIQUE: begin
-          answer_d     = (kind_q == KIND_ATOMIC) ? ANS_ATOMIC : ANS_COMP;
           owner_wait_d = lookup_i.state.owned;
           write_plan_d = 1'b1;
           delta_req_d  = lookup_i.hit;
           remove_d     = presence;
           owner_op_d   = OWNER_CLEAR;
         end
+        // Remove detached caches too, which the lookup does not show, so the way is freed
+        KIND_BACK_INVAL: begin
+          owner_wait_d = lookup_i.state.owned;
+          delta_req_d  = lookup_i.hit;
+          remove_d     = '1;
+          owner_op_d   = OWNER_CLEAR;
+          sent_d       = '1;
+        end
         default: begin
-          answer_d     = ANS_READ_DATA;
           owner_wait_d = lookup_i.state.owned;
         end
       endcase
+
+      // The requester becomes the only holder of a lost line
+      if (lookup_i.lost) begin
+        lost_d       = 1'b1;
+        owner_wait_d = 1'b0;
+        read_req_d   = (others != '0) && answer_reads(lookup_answer, full_strb_q);
+        delta_req_d  = 1'b1;
+        remove_d     = remove_d | ((others | lost_owner) & ~requester_q);
+        add_d        = requester_q;
+        owner_op_d   = (requester_q != '0) ? OWNER_SET : OWNER_CLEAR;
+        if (lookup_answer == ANS_FILL) begin
+          state_d = ST_E;
+        end
+      end
     end
 
     // Decide on the owner's first response flit
     if (owner_flit && owner_wait_q) begin
       owner_wait_d = 1'b0;
       snoop_data_d = owner_data && !owner_kill;
-      read_req_d   = !(owner_data && !owner_kill) && !((answer_q == ANS_COMP) && full_strb_q);
+      dirty_d      = (owner_rsp.msg == SRSP_INVALID_DATA) && !owner_kill;
+      read_req_d   = !(owner_data && !owner_kill) && answer_reads(answer_q, full_strb_q);
       case (kind_q)
         KIND_READ_SHARED: begin
           delta_req_d = 1'b1;
@@ -429,20 +567,59 @@ module bb_home_slot
             state_d = ST_M;
           end
         end
+        KIND_BACK_INVAL: write_plan_d = owner_data && !owner_kill;
         default: ;
       endcase
     end
 
-    // Give up data cut short by an endpoint reset and read the line instead
-    if (lost) begin
-      snoop_data_d = 1'b0;
-      write_plan_d = write_plan_q && (answer_q != ANS_FILL) && (answer_q != ANS_READ_DATA);
-      valid_d      = '0;
-      read_req_d   = (answer_q != ANS_GRANT) && !((answer_q == ANS_COMP) && full_strb_q);
+    // Leave a reset requester out of the directory, with a second delta if one added it
+    if (gone_rise) begin
+      gone_d = 1'b1;
+      if ((requester_q != '0) && (delta_base_q || delta_grant_i)) begin
+        delta_req_d = 1'b1;
+      end
+    end
+
+    // Drop the answer to a reset requester. The IDs it carries belong to the port from before
+    // its reset, which has its link back before the slot ends.
+    if (gone_q) begin
+      sent_d    = '1;
+      dropped_d = 1'b1;
+    end
+
+    // Write the data of an InvalidData that the reset requester would otherwise have been the
+    // only one to hold
+    if (gone_q && dirty_q) begin
+      write_plan_d = 1'b1;
+    end
+
+    // Drop the data of a lost line, invalidate the holders left, and hand the line to the
+    // requester alone. A delta that was already pushed is followed by a second one.
+    if (owner_lost) begin
+      lost_d = 1'b1;
+      if (owner_gone_before) begin
+        lost_counted_d = 1'b1;
+      end
+      owner_wait_d  = 1'b0;
+      snoop_data_d  = 1'b0;
+      dirty_d       = 1'b0;
+      valid_d       = '0;
+      write_plan_d  = write_plan_q && ((answer_q == ANS_ATOMIC) || (answer_q == ANS_COMP));
+      read_req_d    = answer_reads(answer_q, full_strb_q);
+      snoop_wait_d  = snoop_wait_d | second_round;
+      answer_wait_d = answer_wait_d | second_round;
+      pending_d     = pending_d | second_round;
+      delta_req_d   = 1'b1;
+      remove_d      = remove_q | ((rest_q | (cache_mask_t'(1) << owner_q)) & ~requester_q);
+      add_d         = requester_q;
+      owner_op_d    = (requester_q != '0) ? OWNER_SET : OWNER_CLEAR;
+      if (answer_q == ANS_FILL) begin
+        state_d = ST_E;
+      end
     end
 
     // Issue the memory read that waited for a snoop
-    if (read_req_q && !evict_match_i) begin
+    if (read_go) begin
       read_req_d  = 1'b0;
       read_wait_d = 1'b1;
     end
@@ -474,19 +651,6 @@ module bb_home_slot
         add_d      = '0;
         owner_op_d = (owner_op_q == OWNER_SET) ? OWNER_CLEAR : OWNER_KEEP;
       end
-    end
-
-    // Track the directory delta
-    if (delta_grant_i) begin
-      if (!first_error) begin
-        delta_req_d = 1'b0;
-      end
-      delta_base_d = 1'b1;
-    end
-    if (delta_grant_i && !delta_done_i) begin
-      delta_count_d = delta_count_q + 2'd1;
-    end else if (delta_done_i && !delta_grant_i) begin
-      delta_count_d = delta_count_q - 2'd1;
     end
 
     // Track the memory write
@@ -524,29 +688,38 @@ module bb_home_slot
 
     // Start a request
     if (admit_valid_i) begin
-      phase_d        = PH_LOOKUP;
-      answer_d       = ANS_FILL;
-      state_d        = ST_I;
-      snoop_wait_d   = '0;
-      answer_wait_d  = '0;
-      owner_wait_d   = 1'b0;
-      snoop_data_d   = 1'b0;
-      read_req_d     = 1'b0;
-      read_wait_d    = 1'b0;
-      err_d          = 1'b0;
-      write_plan_d   = 1'b0;
-      write_pushed_d = 1'b0;
-      write_wait_d   = 1'b0;
-      delta_req_d    = 1'b0;
-      delta_base_d   = 1'b0;
-      delta_count_d  = '0;
-      remove_d       = '0;
-      add_d          = '0;
-      owner_op_d     = OWNER_KEEP;
-      amo_done_d     = 1'b0;
-      dropped_d      = 1'b0;
-      valid_d        = '0;
-      sent_d         = '0;
+      phase_d           = PH_LOOKUP;
+      answer_d          = ANS_FILL;
+      state_d           = ST_I;
+      snoop_wait_d      = '0;
+      answer_wait_d     = '0;
+      owner_wait_d      = 1'b0;
+      owner_known_d     = 1'b0;
+      hit_d             = 1'b0;
+      lost_d            = 1'b0;
+      lost_counted_d    = 1'b0;
+      owner_removed_d   = 1'b0;
+      requester_owned_d = 1'b0;
+      gone_d            = 1'b0;
+      dirty_d           = 1'b0;
+      pending_d         = '0;
+      snoop_data_d      = 1'b0;
+      read_req_d        = 1'b0;
+      read_wait_d       = 1'b0;
+      err_d             = 1'b0;
+      write_plan_d      = 1'b0;
+      write_pushed_d    = 1'b0;
+      write_wait_d      = 1'b0;
+      delta_req_d       = 1'b0;
+      delta_base_d      = 1'b0;
+      delta_count_d     = '0;
+      remove_d          = '0;
+      add_d             = '0;
+      owner_op_d        = OWNER_KEEP;
+      amo_done_d        = 1'b0;
+      dropped_d         = 1'b0;
+      valid_d           = '0;
+      sent_d            = '0;
     end
   end
 
@@ -562,59 +735,77 @@ module bb_home_slot
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q        <= PH_IDLE;
-      retry_q        <= 1'b0;
-      answer_q       <= ANS_FILL;
-      state_q        <= ST_I;
-      snoop_wait_q   <= '0;
-      answer_wait_q  <= '0;
-      owner_wait_q   <= 1'b0;
-      owner_q        <= '0;
-      rest_q         <= '0;
-      snoop_data_q   <= 1'b0;
-      read_req_q     <= 1'b0;
-      read_wait_q    <= 1'b0;
-      err_q          <= 1'b0;
-      write_plan_q   <= 1'b0;
-      write_pushed_q <= 1'b0;
-      write_wait_q   <= 1'b0;
-      delta_req_q    <= 1'b0;
-      delta_base_q   <= 1'b0;
-      delta_count_q  <= '0;
-      remove_q       <= '0;
-      add_q          <= '0;
-      owner_op_q     <= OWNER_KEEP;
-      amo_done_q     <= 1'b0;
-      dropped_q      <= 1'b0;
-      valid_q        <= '0;
-      sent_q         <= '0;
+      phase_q           <= PH_IDLE;
+      retry_q           <= 1'b0;
+      answer_q          <= ANS_FILL;
+      state_q           <= ST_I;
+      snoop_wait_q      <= '0;
+      answer_wait_q     <= '0;
+      owner_wait_q      <= 1'b0;
+      owner_q           <= '0;
+      owner_known_q     <= 1'b0;
+      hit_q             <= 1'b0;
+      lost_q            <= 1'b0;
+      lost_counted_q    <= 1'b0;
+      owner_removed_q   <= 1'b0;
+      requester_owned_q <= 1'b0;
+      gone_q            <= 1'b0;
+      dirty_q           <= 1'b0;
+      pending_q         <= '0;
+      rest_q            <= '0;
+      snoop_data_q      <= 1'b0;
+      read_req_q        <= 1'b0;
+      read_wait_q       <= 1'b0;
+      err_q             <= 1'b0;
+      write_plan_q      <= 1'b0;
+      write_pushed_q    <= 1'b0;
+      write_wait_q      <= 1'b0;
+      delta_req_q       <= 1'b0;
+      delta_base_q      <= 1'b0;
+      delta_count_q     <= '0;
+      remove_q          <= '0;
+      add_q             <= '0;
+      owner_op_q        <= OWNER_KEEP;
+      amo_done_q        <= 1'b0;
+      dropped_q         <= 1'b0;
+      valid_q           <= '0;
+      sent_q            <= '0;
     end else begin
-      phase_q        <= phase_d;
-      retry_q        <= retry_d;
-      answer_q       <= answer_d;
-      state_q        <= state_d;
-      snoop_wait_q   <= snoop_wait_d;
-      answer_wait_q  <= answer_wait_d;
-      owner_wait_q   <= owner_wait_d;
-      owner_q        <= owner_d;
-      rest_q         <= rest_d;
-      snoop_data_q   <= snoop_data_d;
-      read_req_q     <= read_req_d;
-      read_wait_q    <= read_wait_d;
-      err_q          <= err_d;
-      write_plan_q   <= write_plan_d;
-      write_pushed_q <= write_pushed_d;
-      write_wait_q   <= write_wait_d;
-      delta_req_q    <= delta_req_d;
-      delta_base_q   <= delta_base_d;
-      delta_count_q  <= delta_count_d;
-      remove_q       <= remove_d;
-      add_q          <= add_d;
-      owner_op_q     <= owner_op_d;
-      amo_done_q     <= amo_done_d;
-      dropped_q      <= dropped_d;
-      valid_q        <= valid_d;
-      sent_q         <= sent_d;
+      phase_q           <= phase_d;
+      retry_q           <= retry_d;
+      answer_q          <= answer_d;
+      state_q           <= state_d;
+      snoop_wait_q      <= snoop_wait_d;
+      answer_wait_q     <= answer_wait_d;
+      owner_wait_q      <= owner_wait_d;
+      owner_q           <= owner_d;
+      owner_known_q     <= owner_known_d;
+      hit_q             <= hit_d;
+      lost_q            <= lost_d;
+      lost_counted_q    <= lost_counted_d;
+      owner_removed_q   <= owner_removed_d;
+      requester_owned_q <= requester_owned_d;
+      gone_q            <= gone_d;
+      dirty_q           <= dirty_d;
+      pending_q         <= pending_d;
+      rest_q            <= rest_d;
+      snoop_data_q      <= snoop_data_d;
+      read_req_q        <= read_req_d;
+      read_wait_q       <= read_wait_d;
+      err_q             <= err_d;
+      write_plan_q      <= write_plan_d;
+      write_pushed_q    <= write_pushed_d;
+      write_wait_q      <= write_wait_d;
+      delta_req_q       <= delta_req_d;
+      delta_base_q      <= delta_base_d;
+      delta_count_q     <= delta_count_d;
+      remove_q          <= remove_d;
+      add_q             <= add_d;
+      owner_op_q        <= owner_op_d;
+      amo_done_q        <= amo_done_d;
+      dropped_q         <= dropped_d;
+      valid_q           <= valid_d;
+      sent_q            <= sent_d;
     end
   end
 
@@ -627,6 +818,7 @@ module bb_home_slot
       line_q       <= '0;
       dword_q      <= '0;
       requester_q  <= '0;
+      io_q         <= 1'b0;
       invalidate_q <= 1'b0;
       full_strb_q  <= 1'b0;
     end else if (admit_valid_i) begin
@@ -636,6 +828,7 @@ module bb_home_slot
       line_q       <= admit_i.addr[PADDR_W-1:OFFSET_W];
       dword_q      <= admit_i.addr[OFFSET_W-1-:DWORD_W];
       requester_q  <= '0;
+      io_q         <= admit_i.port == IO_PORT;
       invalidate_q <= (admit_i.kind != KIND_READ_SHARED) && (admit_i.kind != KIND_READ_ONCE);
       full_strb_q  <= &io_stage_strb_i;
       if ((admit_i.kind == KIND_READ_SHARED) || (admit_i.kind == KIND_READ_UNIQUE) ||
@@ -676,21 +869,25 @@ module bb_home_slot
   end
 
   // Finish when every part is done
-  assign answer_ack = ((answer_q == ANS_FILL) || (answer_q == ANS_GRANT)) && !dropped_q;
+  assign answer_ack = ((answer_q == ANS_FILL) || (answer_q == ANS_GRANT)) && !dropped_q && !gone_q;
+  // A dropped answer does not hold the slot back, so the planned write and the atomic are
+  // waited for here.
   assign done = (phase_q == PH_RUN) && snoops_done && !owner_wait_q && !read_req_q &&
-                !read_wait_q && !write_need && !write_wait_q && !delta_req_q &&
-                (delta_count_q == '0) && (&sent_q);
+                !read_wait_q && !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
+                !delta_req_q && (delta_count_q == '0) && (&sent_q) && !late_drop;
 
   assign retry_o = retry_q;
-  assign no_snoop_o = lookup_take && !lookup_i.full && (lookup_targets == '0);
+  assign no_snoop_o = lookup_take && !lookup_i.full && (lookup_targets == '0) &&
+                      (kind_q != KIND_BACK_INVAL);
   assign busy_o = phase_q != PH_IDLE;
   assign line_o = line_q;
   assign cache_o = cache_q;
-  assign snp_msg_o = invalidate_q ? SNP_INVALID : SNP_SHARED;
-  assign snp_req_o = lookup_take ? lookup_targets : '0;
+  assign snp_msg_o = (invalidate_q || lost_q || (lookup_take && lookup_i.lost)) ? SNP_INVALID :
+                                                                                   SNP_SHARED;
+  assign snp_req_o = (lookup_take ? lookup_targets : '0) | pending_q;
 
   // Memory
-  assign read_valid_o = (lookup_take && lookup_read) || (read_req_q && !evict_match_i);
+  assign read_valid_o = (lookup_take && lookup_read) || read_go;
   assign write_req_o = write_need && !evict_match_i;
   assign line_data_o = buffer_q;
 
@@ -699,10 +896,14 @@ module bb_home_slot
   // cache's writeback of the line, already on its way, would be discarded as stale.
   assign delta_req_o = delta_req_q && !evict_match_i && (answer_wait_q == '0);
   assign delta_o.line = line_q;
-  assign delta_o.remove = remove_q;
-  assign delta_o.add = add_q;
-  assign delta_o.owner_op = owner_op_q;
+  assign delta_o.remove = gone_q ? (remove_q | requester_q) : remove_q;
+  assign delta_o.add = gone_q ? '0 : add_q;
+  assign delta_o.owner_op = (gone_q && (owner_op_q == OWNER_SET)) ? OWNER_CLEAR : owner_op_q;
   assign delta_o.owner = cache_q;
+  // Only the first delta of a lost line carries the mark. A later one that removes a reset
+  // requester made owner by the first would count the line again. A reset requester that
+  // owned the line before its request, as for an Upgrade from O, loses the line with it.
+  assign delta_o.lost = (lost_q || (gone_q && requester_owned_q)) && !lost_counted_q;
 
   // Atomic ALU
   assign amo_req_o = (answer_q == ANS_ATOMIC) && (phase_q == PH_RUN) && gather_done && !err_q &&
@@ -739,15 +940,18 @@ module bb_home_slot
       end
       default: ;
     endcase
-    dat_req_o = dat_req_o && (phase_q == PH_RUN);
+    dat_req_o = dat_req_o && (phase_q == PH_RUN) && !gone_q;
   end
+
+  // A Fill that has sent a flit finishes its buffered beats ahead of other Fills' R beats
+  assign dat_started_o = (answer_q == ANS_FILL) && (sent_q != '0);
 
   // Fill beat straight from the R channel
   assign fwd_err = (sent_q == '0) ? (err_q || rdata_i.err) : err_q;
 
   always_comb begin
     fwd_valid_o = rdata_valid_i && (answer_q == ANS_FILL) && fill_open && !snoop_data_q &&
-                  (!last_flit || tail_clear);
+                  (!last_flit || tail_clear) && !gone_q;
     fwd_o = '0;
     fwd_o.msg = DAT_FILL;
     fwd_o.txn = txn_q;
@@ -775,20 +979,27 @@ module bb_home_slot
       io_rsp_o.msg  = IORSP_COMP;
       io_rsp_o.last = 1'b1;
     end
-    io_req_o = io_req_o && (phase_q == PH_RUN);
+    io_req_o = io_req_o && (phase_q == PH_RUN) && !gone_q;
   end
 
   // Completion
   assign done_o = done;
   assign ack_o = done && answer_ack;
-  assign cache_to_cache_o = owner_flit && owner_wait_q && owner_data && !owner_kill;
-  assign line_lost_o = lost;
+  assign cache_to_cache_o = owner_flit && owner_wait_q && owner_data && !owner_kill &&
+                            (answer_q != ANS_GRANT) && (answer_q != ANS_NONE);
+  assign back_invalidate_o = done && (kind_q == KIND_BACK_INVAL) && hit_q;
+  assign line_lost_o = owner_lost && owner_gone_before;
+  assign hold_o = (phase_q != PH_IDLE) && (requester_q != '0) && !gone_q;
 
   // Fields decoded by the engine or not needed here
   wire unused_fields;
-  assign unused_fields = ^{lookup_i.slot, lookup_i.way, rdata_i.slot, owner_rsp.line,
-                           owner_rsp.last};
+  assign unused_fields = ^{lookup_i.slot, lookup_i.way, lookup_i.victim, rdata_i.slot,
+                           owner_rsp.line, owner_rsp.last};
 
+  // Status for the checker
   assign snoop_wait_o = snoop_wait_q;
+  assign snoop_pending_o = pending_q;
+  assign lost_o = lost_q;
+  assign gone_o = gone_q;
 
 endmodule

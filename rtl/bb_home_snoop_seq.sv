@@ -10,6 +10,7 @@ module bb_home_snoop_seq
     // Cache state
     input logic reset_i,
     input logic detached_i,
+    input logic lost_i,
 
     // Snoops asked for by the slots
     input logic                   enq_valid_i,
@@ -68,7 +69,8 @@ module bb_home_snoop_seq
   assign head_slot   = queued ? queue_q[read_q] : enq_slot_i;
 
   // A cache that has detached or is in endpoint reset is not snooped; its answer is Invalid
-  // That answer comes from the queue only, so it never meets the lookup that asked for it.
+  // That answer comes from the queue only, so it never meets the lookup that asked for it. It
+  // carries the kill mark when the cache has lost its lines, so its slot knows the owner is gone.
   assign skip        = reset_i || detached_i;
   assign issue       = !open_q && head_valid && (skip ? queued : snp_ready_i);
   assign send        = issue && !skip;
@@ -155,7 +157,7 @@ module bb_home_snoop_seq
   always_comb begin
     rsp_valid_o = match || kill || skip_answer;
     rsp_slot_o  = skip_answer ? head_slot : slot_q;
-    rsp_kill_o  = kill;
+    rsp_kill_o  = kill || (skip_answer && (reset_i || lost_i));
     rsp_o       = '0;
     rsp_o.msg   = SRSP_INVALID;
     rsp_o.line  = skip_answer ? slot_line_i[head_slot] : line_q;

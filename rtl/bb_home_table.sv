@@ -37,10 +37,16 @@ module bb_home_table
     output admit_t      tbl_eng_admit_o,
 
     // Slots
-    input  slot_mask_t eng_tbl_slot_done_i,
-    input  slot_mask_t eng_tbl_slot_ack_i,
-    input  slot_mask_t eng_tbl_slot_retry_i,
-    output logic       tbl_eng_ack_wait_ready_o,
+    input  slot_mask_t             eng_tbl_slot_done_i,
+    input  slot_mask_t             eng_tbl_slot_ack_i,
+    input  slot_mask_t             eng_tbl_slot_retry_i,
+    input  slot_mask_t             eng_tbl_slot_full_i,
+    input  line_addr_t [SLOTS-1:0] eng_tbl_victim_line_i,
+    output logic                   tbl_eng_ack_wait_ready_o,
+
+    // Ports with no entry left
+    output logic [CACHES-1:0] tbl_cport_quiet_o,
+    output logic              tbl_io_quiet_o,
 
     // Events and errors
     output table_events_t   tbl_regs_events_o,
@@ -48,6 +54,7 @@ module bb_home_table
 );
 
   localparam int unsigned CACHE_ENTRIES = CACHES * CACHE_TXNS;
+  localparam int unsigned BACK_INVAL_BASE = CACHE_ENTRIES + IO_TXNS;
   localparam int unsigned CACHE_TXN_W = $clog2(CACHE_TXNS);
   localparam int unsigned LOCK_QUERIES = 2;
   localparam int unsigned QUERY_OLD = 0;
@@ -57,6 +64,7 @@ module bb_home_table
   typedef logic [PORTS-1:0] port_mask_t;
   typedef logic [CREDIT_W-1:0] credit_count_t;
   typedef logic [SLOT_W:0] slot_count_t;
+  typedef logic [BACK_INVAL_ENTRIES-1:0] back_inval_mask_t;
 
   // Operand of an atomic, kept for cache entries only
   typedef struct packed {
@@ -73,6 +81,22 @@ module bb_home_table
       entry = table_id_t'({port[CACHE_W-1:0], txn[CACHE_TXN_W-1:0]});
     end
     return entry;
+  endfunction
+
+  function automatic port_id_t port_of(table_id_t entry);
+    port_id_t port;
+    if (entry >= table_id_t'(BACK_INVAL_BASE)) begin
+      port = HOME_PORT;
+    end else if (entry >= table_id_t'(CACHE_ENTRIES)) begin
+      port = IO_PORT;
+    end else begin
+      port = port_id_t'(entry[CACHE_TXN_W+:CACHE_W]);
+    end
+    return port;
+  endfunction
+
+  function automatic logic cache_port(port_id_t port);
+    return port < port_id_t'(CACHES);
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -130,100 +154,125 @@ module bb_home_table
   endfunction
 
   // Port inputs
-  logic            [        PORTS-1:0] port_reset;
-  logic            [        PORTS-1:0] port_valid;
-  req_hdr_t        [        PORTS-1:0] port_hdr;
-  table_id_t       [        PORTS-1:0] port_entry;
-  logic            [        PORTS-1:0] arrive_ok;
-  logic            [        PORTS-1:0] arrive_error;
+  logic             [        PORTS-1:0] port_reset;
+  logic             [        PORTS-1:0] port_valid;
+  req_hdr_t         [        PORTS-1:0] port_hdr;
+  table_id_t        [        PORTS-1:0] port_entry;
+  logic             [        PORTS-1:0] arrive_ok;
+  logic             [        PORTS-1:0] arrive_error;
 
   // Port FIFOs of parked transaction IDs
-  logic            [        PORTS-1:0] fifo_push;
-  logic            [        PORTS-1:0] fifo_pop;
-  logic            [        PORTS-1:0] fifo_any;
-  io_txn_t         [        PORTS-1:0] fifo_head;
+  logic             [        PORTS-1:0] fifo_push;
+  logic             [        PORTS-1:0] fifo_pop;
+  logic             [        PORTS-1:0] fifo_any;
+  io_txn_t          [        PORTS-1:0] fifo_head;
 
   // Entering header
-  port_mask_t                          enter_request;
-  port_id_t                            enter_last_q;
-  logic                                enter_valid;
-  port_id_t                            enter_port;
-  logic                                enter_bypass;
-  table_id_t                           enter_entry;
-  line_addr_t      [        PORTS-1:0] head_line;
-  req_kind_e       [        PORTS-1:0] head_kind;
-  line_addr_t                          enter_line;
-  req_kind_e                           enter_kind;
-  entry_mask_t                         enter_same_line;
-  logic                                enter_ready;
+  port_mask_t                           enter_request;
+  port_id_t                             enter_last_q;
+  logic                                 enter_valid;
+  port_id_t                             enter_port;
+  logic                                 enter_bypass;
+  table_id_t                            enter_entry;
+  line_addr_t       [        PORTS-1:0] head_line;
+  req_kind_e        [        PORTS-1:0] head_kind;
+  line_addr_t                           enter_line;
+  req_kind_e                            enter_kind;
+  entry_mask_t                          enter_same_line;
+  logic                                 enter_ready;
 
   // Entries
-  entry_mask_t                         parked_q;
-  entry_mask_t                         valid_q;
-  entry_mask_t                         in_slot_q;
-  entry_mask_t                         lock_seen_q;
-  entry_mask_t     [TABLE_ENTRIES-1:0] dep_q;
-  req_kind_e       [TABLE_ENTRIES-1:0] kind_q;
-  paddr_t          [TABLE_ENTRIES-1:0] addr_q;
-  operand_t        [CACHE_ENTRIES-1:0] operand_q;
-  entry_mask_t                         entry_reset;
-  entry_mask_t                         entry_done;
-  entry_mask_t                         entry_retry;
-  entry_mask_t                         entry_lost;
-  entry_mask_t                         entry_free;
-  entry_mask_t                         enter_mask;
-  entry_mask_t                         admit_mask;
-  entry_mask_t                         push_mask;
+  entry_mask_t                          parked_q;
+  entry_mask_t                          valid_q;
+  entry_mask_t                          in_slot_q;
+  entry_mask_t                          lock_seen_q;
+  entry_mask_t      [TABLE_ENTRIES-1:0] dep_q;
+  entry_mask_t      [TABLE_ENTRIES-1:0] dep_d;
+  req_kind_e        [TABLE_ENTRIES-1:0] kind_q;
+  paddr_t           [TABLE_ENTRIES-1:0] addr_q;
+  operand_t         [CACHE_ENTRIES-1:0] operand_q;
+  entry_mask_t                          entry_reset;
+  entry_mask_t                          entry_done;
+  entry_mask_t                          entry_retry;
+  entry_mask_t                          entry_lost;
+  entry_mask_t                          entry_free;
+  entry_mask_t                          enter_mask;
+  entry_mask_t                          admit_mask;
+  entry_mask_t                          push_mask;
+  entry_mask_t                          valid_d;
+  entry_mask_t                          parked_d;
+
+  // Back-invalidations of full snoop-filter sets
+  logic                                 full_valid;
+  slot_id_t                             full_slot;
+  logic                                 full_q;
+  table_id_t                            full_entry_q;
+  line_addr_t                           victim_line_q;
+  entry_mask_t                          full_hold;
+  entry_mask_t                          victim_same_line;
+  logic                                 victim_enter;
+  back_inval_mask_t                     back_inval_valid;
+  back_inval_mask_t                     back_inval_reuse;
+  back_inval_mask_t                     back_inval_free;
+  back_inval_mask_t                     back_inval_busy;
+  back_inval_mask_t                     back_inval_new;
+  back_inval_mask_t                     back_inval_wait;
+  logic                                 back_inval_create;
+  table_id_t                            back_inval_entry;
+  entry_mask_t                          create_mask;
 
   // Candidates and admission
-  entry_mask_t                         candidate;
-  entry_mask_t                         eligible;
-  table_id_t                           old_pick;
-  table_id_t                           old_last_q;
-  logic                                old_any;
-  logic                                old_locked;
-  logic                                enter_locked;
-  logic                                can_admit;
-  logic                                admit;
-  logic                                admit_old;
-  logic                                admit_new;
-  table_id_t                           admit_entry;
-  port_id_t                            admit_port;
-  req_hdr_t                            admit_hdr;
-  slot_id_t                            admit_slot;
-  logic                                admit_valid_q;
-  admit_t                              admit_q;
-  logic                                alloc_q;
-  logic                                lock_set_old;
-  logic                                lock_set_new;
-  logic                                lock_release;
-  logic            [  EVQ_ENTRIES-1:0] evict_valid_q;
-  logic            [ LOCK_QUERIES-1:0] evict_hit;
-  line_addr_t      [ LOCK_QUERIES-1:0] query_line;
-  logic            [ LOCK_QUERIES-1:0] wait_hit;
-  logic                                wait_released;
+  entry_mask_t                          candidate;
+  entry_mask_t                          eligible;
+  table_id_t                            old_pick;
+  table_id_t                            old_last_q;
+  logic                                 old_any;
+  logic                                 old_locked;
+  logic                                 enter_locked;
+  logic                                 can_admit;
+  logic                                 admit;
+  logic                                 admit_old;
+  logic                                 admit_new;
+  table_id_t                            admit_entry;
+  port_id_t                             admit_port;
+  req_hdr_t                             admit_hdr;
+  slot_id_t                             admit_slot;
+  logic                                 admit_valid_q;
+  admit_t                               admit_q;
+  logic                                 alloc_q;
+  logic                                 lock_set_old;
+  logic                                 lock_set_new;
+  logic                                 lock_release;
+  logic             [  EVQ_ENTRIES-1:0] evict_valid_q;
+  logic             [ LOCK_QUERIES-1:0] evict_hit;
+  line_addr_t       [ LOCK_QUERIES-1:0] query_line;
+  logic             [ LOCK_QUERIES-1:0] wait_hit;
+  logic                                 wait_released;
 
   // Slots
-  slot_mask_t                          busy_q;
-  slot_count_t                         io_slots;
-  logic                                io_room;
-  table_id_t       [        SLOTS-1:0] slot_entry_q;
-  port_id_t        [        SLOTS-1:0] slot_port_q;
-  line_addr_t      [        SLOTS-1:0] slot_line_q;
-  slot_mask_t                          slot_orphan_q;
-  slot_mask_t                          slot_acked_q;
-  slot_mask_t                          slot_orphan;
-  slot_mask_t                          slot_ack_match;
-  slot_mask_t                          wait_alloc;
-  cache_id_t       [        SLOTS-1:0] wait_cache;
-  logic            [       CACHES-1:0] wait_ack_hit;
-  logic            [       CACHES-1:0] slot_ack_hit;
+  slot_mask_t                           busy_q;
+  slot_count_t                          io_slots;
+  logic                                 io_room;
+  table_id_t        [        SLOTS-1:0] slot_entry_q;
+  port_id_t         [        SLOTS-1:0] slot_port_q;
+  line_addr_t       [        SLOTS-1:0] slot_line_q;
+  slot_mask_t                           slot_orphan_q;
+  slot_mask_t                           slot_acked_q;
+  slot_mask_t                           slot_orphan;
+  slot_mask_t                           slot_reset;
+  slot_mask_t                           slot_ack_match;
+  slot_mask_t                           wait_alloc;
+  cache_id_t        [        SLOTS-1:0] wait_cache;
+  logic             [       CACHES-1:0] wait_ack_hit;
+  logic             [       CACHES-1:0] slot_ack_hit;
 
   // Credits, events and errors
-  credit_count_t   [        PORTS-1:0] credit_q;
-  port_mask_t                          port_error;
-  table_events_t                       events_q;
-  protocol_error_t                     error_q;
+  credit_count_t    [        PORTS-1:0] credit_q;
+  port_mask_t                           port_error;
+  table_events_t                        events_q;
+  protocol_error_t                      error_q;
+  logic             [       CACHES-1:0] cport_quiet_q;
+  logic                                 io_quiet_q;
 
   // Gather the five ports
   always_comb begin
@@ -359,17 +408,20 @@ module bb_home_table
 
   // Candidates: no older entry of the line, not in a slot, not known to be locked
   for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_candidate
-    port_id_t port;
+    localparam port_id_t PORT = port_of(table_id_t'(e));
 
-    if (e < CACHE_ENTRIES) begin : g_cache
-      assign port = port_id_t'(e / CACHE_TXNS);
-    end else begin : g_io
-      assign port = IO_PORT;
+    if (PORT == HOME_PORT) begin : g_home
+      assign candidate[e]   = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0;
+      assign entry_reset[e] = 1'b0;
+    end else if (PORT == IO_PORT) begin : g_io
+      assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !port_reset[PORT] &&
+          (kind_q[e] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) && io_room;
+      assign entry_reset[e] = port_reset[PORT];
+    end else begin : g_cache
+      assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !full_hold[e] &&
+          !port_reset[PORT];
+      assign entry_reset[e] = port_reset[PORT];
     end
-    assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !port_reset[port] &&
-        (kind_q[e] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) &&
-        (e < CACHE_ENTRIES || io_room);
-    assign entry_reset[e] = port_reset[port];
   end
 
   assign eligible = candidate & ~lock_seen_q;
@@ -385,18 +437,20 @@ module bb_home_table
   assign lock_set_new = enter_valid && enter_locked;
   assign admit_slot = lowest_slot(~busy_q);
   assign admit_entry = old_any ? old_pick : enter_entry;
-  assign admit_port = admit_entry >= table_id_t'(CACHE_ENTRIES) ? IO_PORT :
-      port_id_t'(admit_entry[CACHE_TXN_W+:CACHE_W]);
+  assign admit_port = port_of(admit_entry);
 
   always_comb begin
     admit_hdr.kind = kind_q[admit_entry];
     admit_hdr.addr = addr_q[admit_entry];
-    admit_hdr.txn = admit_entry >= table_id_t'(CACHE_ENTRIES) ?
-        io_txn_t'(admit_entry - table_id_t'(CACHE_ENTRIES)) :
-        io_txn_t'(admit_entry[CACHE_TXN_W-1:0]);
+    admit_hdr.txn  = io_txn_t'(admit_entry[CACHE_TXN_W-1:0]);
+    if (admit_entry >= table_id_t'(BACK_INVAL_BASE)) begin
+      admit_hdr.txn = io_txn_t'(admit_entry - table_id_t'(BACK_INVAL_BASE));
+    end else if (admit_entry >= table_id_t'(CACHE_ENTRIES)) begin
+      admit_hdr.txn = io_txn_t'(admit_entry - table_id_t'(CACHE_ENTRIES));
+    end
     admit_hdr.amo_fn = AMO_SWAP;
-    admit_hdr.strb = '0;
-    admit_hdr.data = '0;
+    admit_hdr.strb   = '0;
+    admit_hdr.data   = '0;
     if (admit_entry < table_id_t'(CACHE_ENTRIES)) begin
       admit_hdr.amo_fn = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].amo_fn;
       admit_hdr.strb   = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].strb;
@@ -459,7 +513,13 @@ module bb_home_table
     entry_retry = '0;
     entry_lost  = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      slot_orphan[s] = slot_orphan_q[s] || port_reset[slot_port_q[s]];
+      slot_reset[s] = 1'b0;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (slot_port_q[s] == port_id_t'(p)) begin
+          slot_reset[s] = port_reset[p];
+        end
+      end
+      slot_orphan[s] = slot_orphan_q[s] || slot_reset[s];
       if (busy_q[s] && eng_tbl_slot_done_i[s]) begin
         entry_done[slot_entry_q[s]] = 1'b1;
       end
@@ -472,6 +532,88 @@ module bb_home_table
 
   // A retried request of a reset port leaves the table with its slot
   assign entry_free = entry_done | entry_lost | (entry_reset & (valid_q | parked_q) & ~in_slot_q);
+
+  // Take the slot that retries because its set is full
+  // The snoop filter answers one lookup per cycle, so at most one slot retries this way in a cycle.
+  always_comb begin
+    full_valid = 1'b0;
+    full_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (busy_q[s] && eng_tbl_slot_retry_i[s] && eng_tbl_slot_full_i[s] && !slot_orphan[s]) begin
+        full_valid = 1'b1;
+        full_slot  = slot_id_t'(s);
+      end
+    end
+  end
+
+  // Make the back-invalidation in the next cycle, and keep the retried request out of the
+  // candidates until then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= full_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (full_valid) begin
+      full_entry_q  <= slot_entry_q[full_slot];
+      victim_line_q <= eng_tbl_victim_line_i[full_slot];
+    end
+  end
+
+  always_comb begin
+    full_hold = '0;
+    full_hold[full_entry_q] = full_q;
+  end
+
+  // Compare the victim line with every entry and the entering header
+  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_victim
+    assign victim_same_line[e] = valid_q[e] && addr_line(addr_q[e]) == victim_line_q;
+  end
+
+  assign victim_enter = enter_valid && enter_line == victim_line_q;
+
+  // Reuse the entry of the victim line, else take a free one
+  assign back_inval_valid = valid_q[BACK_INVAL_BASE+:BACK_INVAL_ENTRIES];
+  assign back_inval_reuse = victim_same_line[BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] &
+      ~entry_free[BACK_INVAL_BASE+:BACK_INVAL_ENTRIES];
+  assign back_inval_free = ~back_inval_valid;
+  assign back_inval_new = back_inval_free & ~(back_inval_free - back_inval_mask_t'(1));
+
+  // With every entry taken, wait for all of them, except one that already waits for the retried
+  // request, because that pair would never end.
+  always_comb begin
+    for (int unsigned b = 0; b < BACK_INVAL_ENTRIES; b++) begin
+      back_inval_busy[b] = back_inval_valid[b] && !dep_q[BACK_INVAL_BASE+b][full_entry_q];
+    end
+  end
+
+  always_comb begin
+    back_inval_wait = back_inval_busy;
+    if (back_inval_reuse != '0) begin
+      back_inval_wait = back_inval_reuse;
+    end else if (back_inval_free != '0) begin
+      back_inval_wait = back_inval_new;
+    end
+  end
+
+  assign back_inval_create = full_q && back_inval_reuse == '0 && back_inval_free != '0;
+
+  always_comb begin
+    back_inval_entry = table_id_t'(BACK_INVAL_BASE);
+    for (int b = BACK_INVAL_ENTRIES - 1; b >= 0; b--) begin
+      if (back_inval_new[b]) begin
+        back_inval_entry = table_id_t'(BACK_INVAL_BASE + b);
+      end
+    end
+  end
+
+  always_comb begin
+    create_mask = '0;
+    create_mask[BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] = back_inval_create ? back_inval_new : '0;
+  end
 
   // Entry state
   always_comb begin
@@ -487,6 +629,26 @@ module bb_home_table
     end
   end
 
+  assign parked_d = (parked_q & ~entry_free & ~enter_mask) | push_mask;
+  assign valid_d  = (valid_q & ~entry_free) | enter_mask | create_mask;
+
+  // A header that enters with the victim line goes ahead of the new back-invalidation
+  always_comb begin
+    for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+      dep_d[e] = dep_q[e];
+      if (enter_mask[e]) begin
+        dep_d[e] = enter_same_line;
+      end else if (create_mask[e]) begin
+        dep_d[e] = victim_same_line | (victim_enter ? enter_mask : '0);
+      end
+      if (full_hold[e]) begin
+        dep_d[e][BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] =
+            dep_d[e][BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] | back_inval_wait;
+      end
+      dep_d[e] = dep_d[e] & ~entry_free;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q  <= '0;
@@ -494,12 +656,10 @@ module bb_home_table
       in_slot_q <= '0;
       dep_q     <= '0;
     end else begin
-      parked_q  <= (parked_q & ~entry_free & ~enter_mask) | push_mask;
-      valid_q   <= (valid_q & ~entry_free) | enter_mask;
+      parked_q  <= parked_d;
+      valid_q   <= valid_d;
       in_slot_q <= (in_slot_q & ~entry_done & ~entry_retry) | admit_mask;
-      for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
-        dep_q[e] <= (enter_mask[e] ? enter_same_line : dep_q[e]) & ~entry_free;
-      end
+      dep_q     <= dep_d;
     end
   end
 
@@ -522,13 +682,17 @@ module bb_home_table
     end
   end
 
-  // Payload, written as the header arrives
+  // Payload, written as the header arrives or the back-invalidation is made
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       if (arrive_ok[p]) begin
         kind_q[port_entry[p]] <= port_hdr[p].kind;
         addr_q[port_entry[p]] <= port_hdr[p].addr;
       end
+    end
+    if (back_inval_create) begin
+      kind_q[back_inval_entry] <= KIND_BACK_INVAL;
+      addr_q[back_inval_entry] <= {victim_line_q, OFFSET_W'(0)};
     end
     for (int unsigned p = 0; p < CACHES; p++) begin
       if (arrive_ok[p]) begin
@@ -571,12 +735,12 @@ module bb_home_table
     for (int unsigned s = 0; s < SLOTS; s++) begin
       cache_id_t cache;
       cache = slot_port_q[s][CACHE_W-1:0];
-      slot_ack_match[s] = busy_q[s] && !slot_orphan[s] && slot_port_q[s] != IO_PORT &&
+      slot_ack_match[s] = busy_q[s] && !slot_orphan[s] && cache_port(slot_port_q[s]) &&
           cport_tbl_ack_valid_i[cache] && !wait_ack_hit[cache] &&
           cport_tbl_ack_i[cache].line == slot_line_q[s];
       wait_cache[s] = cache;
       wait_alloc[s] = busy_q[s] && eng_tbl_slot_done_i[s] && eng_tbl_slot_ack_i[s] &&
-          !slot_orphan[s] && slot_port_q[s] != IO_PORT && !slot_acked_q[s] && !slot_ack_match[s];
+          !slot_orphan[s] && cache_port(slot_port_q[s]) && !slot_acked_q[s] && !slot_ack_match[s];
       if (slot_ack_match[s]) begin
         slot_ack_hit[cache] = 1'b1;
       end
@@ -651,5 +815,22 @@ module bb_home_table
 
   assign tbl_regs_events_o = events_q;
   assign tbl_regs_protocol_error_o = error_q;
+
+  // Ports with no entry left, parked or in a slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cport_quiet_q <= '1;
+      io_quiet_q    <= 1'b1;
+    end else begin
+      for (int unsigned c = 0; c < CACHES; c++) begin
+        cport_quiet_q[c] <= (valid_d[c*CACHE_TXNS+:CACHE_TXNS] |
+                             parked_d[c*CACHE_TXNS+:CACHE_TXNS]) == '0;
+      end
+      io_quiet_q <= (valid_d[CACHE_ENTRIES+:IO_TXNS] | parked_d[CACHE_ENTRIES+:IO_TXNS]) == '0;
+    end
+  end
+
+  assign tbl_cport_quiet_o = cport_quiet_q;
+  assign tbl_io_quiet_o = io_quiet_q;
 
 endmodule

@@ -11,6 +11,8 @@ const
   IO_REQUESTS: 0;
   RESETS: 0;
   DETACHES: 0;
+  IDLE_EVICTS: true;
+  SCRUB_WAITS: true;
 
 type
   Cache: scalarset(CACHE_COUNT);
@@ -25,18 +27,18 @@ type
   EvictKind: enum {NoEviction, WriteBackDirty, EvictClean};
   PowerKind: enum {NoPower, Detach, Attach};
   SnoopKind: enum {NoSnoop, SnpShared, SnpInvalid};
-  ResponseKind: enum {NoResponse, RspOwnedData, RspShared, RspInvalidData, RspInvalid};
+  ResponseKind: enum {NoResponse, RspOwnedData, RspShared, RspInvalidData, RspInvalid, RspKilled};
   DataKind: enum {NoData, Fill, UpgradeGrant};
   PowerAckKind: enum {NoPowerAck, DetachAck, AttachAck};
   IoKind: enum {NoIo, ReadOnce, WriteUnique};
 
   MshrState: enum {MshrIdle, MshrReadShared, MshrReadUnique, MshrUpgrade, MshrFilled, MshrInstalled};
   VictimState: enum {VictimFree, VictimClean, VictimDirty};
-  CachePower: enum {CacheAttached, CacheDetaching, CacheDetached, CacheAttaching};
+  CachePower: enum {CacheAttached, CacheDetaching, CacheDetached, CacheReset, CacheAttaching};
   PortState: enum {PortAttached, PortDetached, PortReset};
 
   TransactionKind: enum {TxReadShared, TxReadUnique, TxUpgrade, TxReadOnce, TxWriteUnique,
-                         TxBackInvalidate, TxScrub};
+                         TxBackInvalidate};
   TransactionPhase: enum {TxIdle, TxWaitWay, TxSnoop, TxMemory, TxAnswer, TxHold};
   SnoopStep: enum {StepNone, StepQueued, StepSent, StepDone};
 
@@ -104,6 +106,8 @@ type
     valid: boolean;
     line: Address;
     owner: Cache;
+    -- owner's presence bit cleared by a scrub, the entry is marked lost
+    ownerGone: boolean;
     sharer: array[Cache] of boolean;
   end;
 
@@ -128,6 +132,8 @@ type
     requester: Cache;
     -- requester reset, complete without an answer
     gone: boolean;
+    -- recorded owner reset or marked lost, memory is read after every other holder is invalid
+    lost: boolean;
     step: array[Cache] of SnoopStep;
     snoopKind: array[Cache] of SnoopKind;
     reply: array[Cache] of ResponseKind;
@@ -173,6 +179,7 @@ var
   latest: array[Address] of Value;
   written: array[Address] of boolean;
   lineLost: array[Address] of boolean;
+  owed: array[Cache] of array[Address] of boolean;
 
   -- run bounds
   ioCount: 0..IO_REQUESTS;
@@ -224,9 +231,14 @@ begin
   return directory.valid & directory.line = a;
 end;
 
-function IsOwner(a: Address; c: Cache): boolean;
+function RecordedOwner(a: Address; c: Cache): boolean;
 begin
   return EntryFor(a) & !isundefined(directory.owner) & directory.owner = c;
+end;
+
+function IsOwner(a: Address; c: Cache): boolean;
+begin
+  return RecordedOwner(a, c) & !directory.ownerGone;
 end;
 
 function Holder(a: Address; c: Cache): boolean;
@@ -241,12 +253,16 @@ end;
 
 function NoHolder(): boolean;
 begin
-  return isundefined(directory.owner) & forall c: Cache do !directory.sharer[c] end;
+  return (isundefined(directory.owner) | directory.ownerGone)
+    & forall c: Cache do !directory.sharer[c] end;
 end;
 
-function ResetOwner(a: Address): boolean;
+-- The recorded owner was reset and not yet scrubbed, or the scrub marked the entry lost
+function LostEntry(a: Address): boolean;
 begin
-  return exists c: Cache do IsOwner(a, c) & port[c] = PortReset end;
+  return exists c: Cache do
+    RecordedOwner(a, c) & (directory.ownerGone | port[c] = PortReset)
+  end;
 end;
 
 function EvictionQueued(a: Address): boolean;
@@ -293,6 +309,23 @@ end;
 function CacheRequest(kind: TransactionKind): boolean;
 begin
   return kind = TxReadShared | kind = TxReadUnique | kind = TxUpgrade;
+end;
+
+function EvictionFrom(c: Cache; a: Address): boolean;
+begin
+  return exists i: EvictIndex do
+    evictQueue[c][i].kind != NoEviction & evictQueue[c][i].address = a
+  end;
+end;
+
+-- No request of the port is parked or in a slot
+function PortQuiet(c: Cache): boolean;
+begin
+  return request[c].kind = NoRequest
+    & forall a: Address do
+        transaction[a].phase = TxIdle | transaction[a].phase = TxHold
+        | !CacheRequest(transaction[a].kind) | transaction[a].requester != c
+      end;
 end;
 
 -- Send, clear and free
@@ -405,6 +438,7 @@ begin
   directory.valid := false;
   undefine directory.line;
   undefine directory.owner;
+  directory.ownerGone := false;
   for c: Cache do
     directory.sharer[c] := false;
   end;
@@ -437,13 +471,28 @@ begin
   end;
 end;
 
+procedure ClearOwner();
+begin
+  undefine directory.owner;
+  directory.ownerGone := false;
+end;
+
 procedure SetOnlyOwner(a: Address; c: Cache);
 begin
   assert EntryFor(a) "grant recorded without a directory entry";
   directory.owner := c;
+  directory.ownerGone := false;
   for d: Cache do
     directory.sharer[d] := false;
   end;
+end;
+
+-- Count a line in LINE_LOST
+procedure CountLost(a: Address; c: Cache);
+begin
+  assert owed[c][a] "LINE_LOST counted for a line that was not lost, or twice";
+  owed[c][a] := false;
+  lineLost[a] := true;
 end;
 
 procedure Store(a: Address; value: Value);
@@ -492,11 +541,16 @@ begin
   transaction[a].snoopKind[d] := kind;
 end;
 
--- Complete a snoop that was never answered as if it were Invalid
-procedure CancelSnoop(a: Address; d: Cache);
+-- Complete a snoop that was never answered as if it were Invalid, marked
+-- when the cache lost its lines
+procedure CancelSnoop(a: Address; d: Cache; killed: boolean);
 begin
   transaction[a].step[d] := StepDone;
-  transaction[a].reply[d] := RspInvalid;
+  if killed then
+    transaction[a].reply[d] := RspKilled;
+  else
+    transaction[a].reply[d] := RspInvalid;
+  end;
   undefine transaction[a].snoopKind[d];
 end;
 
@@ -508,6 +562,7 @@ begin
   transaction[a].phase := TxSnoop;
   transaction[a].dataValid := false;
   transaction[a].handoff := false;
+  transaction[a].lost := LostEntry(a);
   if CacheRequest(kind) then
     r := transaction[a].requester;
     if kind != TxUpgrade & Holder(a, r) then
@@ -524,7 +579,7 @@ begin
       error "lookup found a detached cache recorded";
     end;
     if Present(a, d) & !(CacheRequest(kind) & d = transaction[a].requester) then
-      if kind = TxReadShared | kind = TxReadOnce then
+      if (kind = TxReadShared | kind = TxReadOnce) & !transaction[a].lost then
         if IsOwner(a, d) then
           QueueSnoop(a, d, SnpShared);
         end;
@@ -585,6 +640,7 @@ ruleset c: Cache; a: Address do
   rule "evict"
     Valid(line[c][a].state) & !MshrFor(c, a) & victim[c].state = VictimFree
     & eviction[c].kind = NoEviction & !(Dirty(line[c][a].state) & staging[c])
+    & (IDLE_EVICTS | (mshr[c].state = MshrFilled & ValidLines(c) = CACHE_WAYS))
   ==>
   begin
     victim[c].address := a;
@@ -663,6 +719,15 @@ ruleset c: Cache do
 
   rule "cache attach"
     power[c] = CacheDetached & powerRequest[c] = NoPower
+  ==>
+  begin
+    power[c] := CacheAttaching;
+    powerRequest[c] := Attach;
+  end;
+
+  -- The REQ credits for Attach return only once the port's old requests have ended
+  rule "cache attach after reset"
+    power[c] = CacheReset & PortQuiet(c)
   ==>
   begin
     power[c] := CacheAttaching;
@@ -816,14 +881,23 @@ ruleset c: Cache do
   begin
     resetCount := resetCount + 1;
 
-    -- Cache side
+    -- Record the lines the cache still owns, not given up by an eviction or a snoop answer
+    for a: Address do
+      owed[c][a] := owed[c][a]
+        | (IsOwner(a, c) & !EvictionFrom(c, a)
+           & !(transaction[a].step[c] = StepDone
+               & (transaction[a].reply[c] = RspShared | transaction[a].reply[c] = RspInvalid
+                  | transaction[a].reply[c] = RspInvalidData)));
+    end;
+
+    -- Clear the cache
     for a: Address do
       InvalidateLine(c, a);
       ack[c][a] := false;
     end;
     FreeMshr(c);
     FreeVictim(c);
-    power[c] := CacheAttaching;
+    power[c] := CacheReset;
 
     -- Channels, a WriteBackDirty short of its last flit is dropped
     ClearRequest(c);
@@ -833,11 +907,11 @@ ruleset c: Cache do
     ClearData(c);
     evictAck[c] := false;
     powerAck[c] := NoPowerAck;
-    powerRequest[c] := Attach;
+    powerRequest[c] := NoPower;
 
     -- Home side
     port[c] := PortReset;
-    scrub[c] := true;
+    scrub[c] := false;
     attachWait[c] := false;
     for a: Address do
       if transaction[a].phase = TxHold then
@@ -850,7 +924,7 @@ ruleset c: Cache do
         transaction[a].gone := true;
       end;
       if transaction[a].step[c] = StepQueued | transaction[a].step[c] = StepSent then
-        CancelSnoop(a, c);
+        CancelSnoop(a, c, true);
       end;
     end;
   end;
@@ -926,7 +1000,7 @@ ruleset c: Cache do
     port[c] := PortDetached;
     for a: Address do
       if transaction[a].step[c] = StepQueued then
-        CancelSnoop(a, c);
+        CancelSnoop(a, c, false);
       end;
     end;
     powerRequest[c] := NoPower;
@@ -941,9 +1015,7 @@ ruleset c: Cache do
     if port[c] = PortAttached then
       error "Attach from an attached port";
     end;
-    if port[c] = PortDetached then
-      scrub[c] := true;
-    end;
+    scrub[c] := true;
     attachWait[c] := true;
     powerRequest[c] := NoPower;
   end;
@@ -952,56 +1024,49 @@ ruleset c: Cache do
     attachWait[c] & !scrub[c]
   ==>
   begin
+    for a: Address do
+      assert !owed[c][a] "line lost by a reset left out of LINE_LOST";
+    end;
     port[c] := PortAttached;
     attachWait[c] := false;
     assert powerAck[c] = NoPowerAck "power acknowledgement slot already in use";
     powerAck[c] := AttachAck;
   end;
 
-  -- Scrub an entry only while its line is unlocked, as a lookup would. A
-  -- scrub that overtook a queued WriteBackDirty or a snoop response of the
-  -- port would drop the only dirty copy without LINE_LOST.
+  -- The walk starts once the port's queued evictions have been applied,
+  -- because a writeback applied after it would be discarded as stale. With
+  -- SCRUB_WAITS it also leaves a locked line to the slot that holds it, or
+  -- LINE_LOST would depend on whether the scrub or the slot came first.
   rule "home scrub"
-    scrub[c] & !(directory.valid & Holder(directory.line, c) & Locked(directory.line))
+    scrub[c] & evictQueue[c][0].kind = NoEviction
+    & !(SCRUB_WAITS & directory.valid & Holder(directory.line, c) & Locked(directory.line))
   ==>
   var a: Address;
   begin
     if directory.valid & Holder(directory.line, c) then
       a := directory.line;
-      if IsOwner(a, c) & port[c] = PortReset then
-        transaction[a].phase := TxSnoop;
-        transaction[a].kind := TxScrub;
-        transaction[a].requester := c;
-        transaction[a].gone := false;
-        transaction[a].dataValid := false;
-        transaction[a].handoff := false;
-        for d: Cache do
-          if Present(a, d) then
-            QueueSnoop(a, d, SnpInvalid);
-          end;
-        end;
-      else
-        RemoveHolder(a, c);
-        FreeIfEmpty(a);
-        scrub[c] := false;
+      if IsOwner(a, c) then
+        CountLost(a, c);
+        directory.ownerGone := true;
       end;
-    else
-      scrub[c] := false;
+      directory.sharer[c] := false;
+      FreeIfEmpty(a);
     end;
+    scrub[c] := false;
   end;
 
 end;
 
--- Admit a request when its line is unlocked and the way can be had
+-- Admit a request when its line is unlocked
 
 function WayFree(a: Address; allocates: boolean): boolean;
 begin
   return !allocates | !directory.valid | directory.line = a;
 end;
 
-function WayReclaimable(a: Address; allocates: boolean): boolean;
+function VictimUnlocked(a: Address): boolean;
 begin
-  return allocates & directory.valid & directory.line != a & !Locked(directory.line);
+  return directory.valid & directory.line != a & !Locked(directory.line);
 end;
 
 procedure StartBackInvalidate(b: Address);
@@ -1011,6 +1076,7 @@ begin
   transaction[b].gone := false;
   transaction[b].dataValid := false;
   transaction[b].handoff := false;
+  transaction[b].lost := LostEntry(b);
   for d: Cache do
     if Present(b, d) then
       QueueSnoop(b, d, SnpInvalid);
@@ -1025,8 +1091,10 @@ begin
   if WayFree(a, allocates) then
     Lookup(a);
   else
-    StartBackInvalidate(directory.line);
     transaction[a].phase := TxWaitWay;
+    if VictimUnlocked(a) then
+      StartBackInvalidate(directory.line);
+    end;
   end;
 end;
 
@@ -1039,8 +1107,6 @@ ruleset c: Cache do
 
   rule "home admit"
     request[c].kind != NoRequest & port[c] = PortAttached & !Locked(request[c].address)
-    & (WayFree(request[c].address, CacheAllocates(c))
-       | WayReclaimable(request[c].address, CacheAllocates(c)))
   ==>
   var a: Address; allocates: boolean;
   begin
@@ -1077,6 +1143,15 @@ begin
 end;
 
 ruleset a: Address do
+
+  -- A full set starts a back-invalidation once the victim line is unlocked,
+  -- and again when another request took the way first
+  rule "home back-invalidate"
+    transaction[a].phase = TxWaitWay & VictimUnlocked(a)
+  ==>
+  begin
+    StartBackInvalidate(directory.line);
+  end;
 
   rule "home lookup after back-invalidation"
     transaction[a].phase = TxWaitWay & !directory.valid
@@ -1153,28 +1228,33 @@ ruleset a: Address do
   rule "home resolve"
     transaction[a].phase = TxSnoop & SnoopsDone(a) & !EvictionQueued(a)
   ==>
-  var lostOwner: boolean;
   begin
-    lostOwner := false;
     for d: Cache do
       if transaction[a].step[d] = StepDone then
-        -- Data that a reset owner sent before its reset is the only copy left
-        if transaction[a].reply[d] = RspOwnedData & port[d] = PortReset then
-          transaction[a].reply[d] := RspInvalidData;
-        end;
+        -- An owner that the scrub marked lost still decides what its answer means
         switch transaction[a].reply[d]
         case RspShared:
-          if IsOwner(a, d) then
-            undefine directory.owner;
-            directory.sharer[d] := true;
+          if RecordedOwner(a, d) then
+            if IsOwner(a, d) then
+              directory.sharer[d] := true;
+            end;
+            ClearOwner();
           end;
         case RspInvalidData:
-          if IsOwner(a, d) then
+          if RecordedOwner(a, d) then
             transaction[a].handoff := true;
+            ClearOwner();
           end;
           RemoveHolder(a, d);
         case RspInvalid:
-          if !(IsOwner(a, d) & port[d] = PortReset) then
+          if RecordedOwner(a, d) then
+            ClearOwner();
+          end;
+          RemoveHolder(a, d);
+        case RspKilled:
+          if RecordedOwner(a, d) then
+            transaction[a].lost := true;
+          else
             RemoveHolder(a, d);
           end;
         else
@@ -1184,17 +1264,20 @@ ruleset a: Address do
       end;
     end;
 
-    -- Handle a line whose owner was reset as lost, then read memory
-    for d: Cache do
-      if IsOwner(a, d) & port[d] = PortReset then
-        lostOwner := true;
-        RemoveHolder(a, d);
-      end;
-    end;
-    if lostOwner then
-      lineLost[a] := true;
+    -- Drop the lost owner and its data, then invalidate the other holders
+    if transaction[a].lost then
+      transaction[a].dataValid := false;
+      transaction[a].handoff := false;
       for d: Cache do
-        if Present(a, d) then
+        if RecordedOwner(a, d) then
+          if IsOwner(a, d) then
+            CountLost(a, d);
+          end;
+          ClearOwner();
+        end;
+      end;
+      for d: Cache do
+        if Present(a, d) & !(CacheRequest(transaction[a].kind) & d = transaction[a].requester) then
           QueueSnoop(a, d, SnpInvalid);
         end;
       end;
@@ -1261,15 +1344,13 @@ ruleset a: Address do
       ClearDirectory();
       FreeTransaction(a);
 
-    case TxScrub:
-      r := transaction[a].requester;
-      RemoveHolder(a, r);
-      scrub[r] := false;
-      FreeTransaction(a);
-      FreeIfEmpty(a);
-
     case TxReadOnce:
       assert lineLost[a] | transaction[a].data = latest[a] "ReadOnce returned a stale value";
+      for c: Cache do
+        if Valid(line[c][a].state) & line[c][a].data != transaction[a].data then
+          error "ReadOnce and a cache read different values";
+        end;
+      end;
       ClearIo();
       FreeTransaction(a);
       FreeIfEmpty(a);
@@ -1294,14 +1375,19 @@ ruleset a: Address do
         FreeIfEmpty(a);
       elsif transaction[a].kind = TxUpgrade & Holder(a, r) then
         -- Drop any handed-over data, the requester's copy is the same
+        if lineLost[a] then
+          latest[a] := line[r][a].data;
+          written[a] := false;
+          lineLost[a] := false;
+        end;
         SetOnlyOwner(a, r);
         SendData(r, a, UpgradeGrant);
         transaction[a].phase := TxHold;
       else
-        -- Count a reset owner that kept its data as a holder, because that
-        -- data is dirty and only the scrub may drop it
+        -- Count an owner that kept its data as a holder even when it has been
+        -- reset, because that data is dirty and only the lost-line handling may drop it
         if transaction[a].kind = TxReadShared then
-          if exists d: Cache do d != r & Holder(a, d) end then
+          if exists d: Cache do d != r & (Holder(a, d) | RecordedOwner(a, d)) end then
             grant := S;
             directory.sharer[r] := true;
           else
@@ -1330,6 +1416,7 @@ ruleset a: Address do
         undefine transaction[a].reply[d];
       end;
       undefine transaction[a].gone;
+      undefine transaction[a].lost;
       undefine transaction[a].dataValid;
       undefine transaction[a].data;
       undefine transaction[a].handoff;
@@ -1452,6 +1539,9 @@ ruleset value: Value do
       latest[a] := value;
       written[a] := true;
       lineLost[a] := false;
+      for c: Cache do
+        owed[c][a] := false;
+      end;
     end;
   end;
 end;
@@ -1470,6 +1560,15 @@ invariant "single writer, multiple readers"
   end;
 
 -- Check data values
+
+invariant "no two caches read different values"
+  forall a: Address do
+    forall c: Cache do
+      forall d: Cache do
+        (Valid(line[c][a].state) & Valid(line[d][a].state)) -> line[c][a].data = line[d][a].data
+      end
+    end
+  end;
 
 invariant "every valid copy holds the latest value"
   forall a: Address do
@@ -1509,7 +1608,7 @@ end;
 
 invariant "memory holds the latest value when no dirty copy exists"
   forall a: Address do
-    lineLost[a] | ResetOwner(a) | DirtyCopyExists(a) | HomeValue(a) = latest[a]
+    lineLost[a] | LostEntry(a) | DirtyCopyExists(a) | HomeValue(a) = latest[a]
   end;
 
 invariant "data in flight is the latest value"
@@ -1543,6 +1642,7 @@ ruleset c: Cache do
   liveness "MSHR retires" mshr[c].state = MshrIdle;
   liveness "victim entry frees" victim[c].state = VictimFree;
   liveness "cache attaches or detaches" power[c] = CacheAttached | power[c] = CacheDetached;
+  liveness "every lost line is counted" forall a: Address do !owed[c][a] end;
 end;
 
 ruleset a: Address do
@@ -1550,3 +1650,28 @@ ruleset a: Address do
 end;
 
 liveness "I/O request completes" io.kind = NoIo;
+
+-- Reach the lost-line and back-invalidation cases
+
+cover "a lookup finds a lost line"
+  RESETS = 0 | exists a: Address do transaction[a].phase = TxSnoop & transaction[a].lost end;
+
+cover "a killed answer of the recorded owner"
+  RESETS = 0
+  | exists a: Address do
+      exists d: Cache do
+        transaction[a].step[d] = StepDone & transaction[a].reply[d] = RspKilled & RecordedOwner(a, d)
+      end
+    end;
+
+cover "the scrub leaves an entry marked lost"
+  RESETS = 0 | (directory.ownerGone & exists d: Cache do directory.sharer[d] end);
+
+cover "a line is counted lost"
+  RESETS = 0 | exists a: Address do lineLost[a] end;
+
+cover "a full set waits for a held victim line"
+  ADDRESS_COUNT = 1
+  | exists a: Address do
+      transaction[a].phase = TxWaitWay & directory.valid & transaction[directory.line].phase = TxHold
+    end;
