@@ -42,8 +42,13 @@ while read -r kind name config seed flag; do
     tag="home"
     args="--top-module bb_home_tb -f rtl/bb_home.f -f rtl/bb_home_checkers.f -f dv/home/bb_home_tb.f"
   else
-    tag="top_$config"
-    args="--top-module bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f"
+    if [[ "$kind" == system ]]; then
+      tag="system_$config"
+      args="--top-module bb_sys_tb -f dv/system/bb_sys_tb.f"
+    else
+      tag="top_$config"
+      args="--top-module bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f"
+    fi
     case "$config" in
       default) ;;
       noamo) args+=" -GAMO_EN=0" ;;

@@ -13,8 +13,16 @@ export DESIGN_NICKNAME  = $(SYN_TOP)
 export WORK_HOME       ?= $(REPO_DIR)/build/syn
 export FLOW_VARIANT    ?= base
 
-# Sources
-RTL_LIST := $(REPO_DIR)/rtl/bb_l1d.f
+# Sources and SRAM macros of the L1D, or of the home node and its units
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+ifneq ($(filter bb_home%,$(SYN_TOP)),)
+RTL_LIST    := $(REPO_DIR)/rtl/bb_home.f
+SRAM_MACROS := RM_IHPSG13_2P_512x32_c2_bm_bist
+else
+RTL_LIST    := $(REPO_DIR)/rtl/bb_l1d.f
+SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+endif
+
 export VERILOG_FILES      = $(foreach file,$(shell sed -e 's://.*::' -e 's:#.*::' $(RTL_LIST)),$(REPO_DIR)/$(file))
 export VERILOG_DEFINES    = -D SYNTHESIS
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
@@ -22,9 +30,6 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
 # SRAM macros
-SRAM_DIR    := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
-
 export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
@@ -52,6 +57,7 @@ FLOORPLAN_bb_snoop_ctrl    = 0 0 1000 500     20 20 980 480
 FLOORPLAN_bb_fabric_port   = 0 0 340 340      20 20 320 320
 FLOORPLAN_bb_power_ctrl    = 0 0 440 440      20 20 420 420
 FLOORPLAN_bb_store_buffer  = 0 0 600 600      20 20 580 580
+FLOORPLAN_bb_home          = 0 0 3800 3800    20 20 3780 3780
 
 # Floorplan
 export DIE_AREA          ?= $(wordlist 1,4,$(FLOORPLAN_$(SYN_TOP)))
@@ -70,6 +76,18 @@ export PLACE_DENSITY       = 0.35
 export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* \
                              -exclude left:0-450 -exclude left:1180-1420 -exclude left:2150-2600 \
                              -exclude right:0-450 -exclude right:2150-2600
+endif
+
+# Floorplan of the home node
+# The eight snoop-filter macros sit in a row along the top edge with their pins down and in a row
+# along the bottom edge with their pins up, so the pins go on the left and right edges. The buffers
+# of ABC are removed at the floorplan without the timing repair there, because the reset and enable
+# nets are not yet buffered at that point and about half of the endpoints fail.
+ifeq ($(SYN_TOP),bb_home)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place_home.tcl
+export PLACE_DENSITY       = 0.35
+export REMOVE_ABC_BUFFERS  = 1
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:*
 endif
 
 # Fill with filler cells alone, because the decap cells break rule M1.b of the IHP deck.

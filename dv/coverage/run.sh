@@ -53,6 +53,11 @@ while read -r kind name config seed flag; do
     tag="top_$config"
     build_args[$tag]="--top-module bb_l1d_tb -f rtl/bb_l1d.f -f rtl/bb_l1d_checkers.f -f dv/tb/bb_l1d_tb.f $params"
     plusargs="+test=$name +seed=$seed"
+  elif [[ "$kind" == system ]]; then
+    # The system tests run the same RTL as the L1D and home testbenches, four times over, so
+    # they are left out of coverage to keep its run time.
+    echo "coverage: $name $config is a system test and is not run for coverage"
+    continue
   elif [[ "$kind" == home ]]; then
     [[ "$config" == home ]] || fail "unknown home build $config in $list"
     tag="home"
