@@ -55,6 +55,9 @@ module bb_home_table
 
   localparam int unsigned CACHE_ENTRIES = CACHES * CACHE_TXNS;
   localparam int unsigned BACK_INVAL_BASE = CACHE_ENTRIES + IO_TXNS;
+  localparam logic [TABLE_ENTRIES-1:0] REQUEST_MASK = {
+    {BACK_INVAL_ENTRIES{1'b0}}, {BACK_INVAL_BASE{1'b1}}
+  };
   localparam int unsigned CACHE_TXN_W = $clog2(CACHE_TXNS);
   localparam int unsigned LOCK_QUERIES = 2;
   localparam int unsigned QUERY_OLD = 0;
@@ -208,6 +211,11 @@ module bb_home_table
   logic                                 full_q;
   table_id_t                            full_entry_q;
   line_addr_t                           victim_line_q;
+  line_addr_t                           full_line_q;
+  back_inval_mask_t                     back_inval_line;
+  entry_mask_t                          victim_line_entries;
+  entry_mask_t                          victim_running;
+  entry_mask_t                          victim_parked;
   entry_mask_t                          full_hold;
   entry_mask_t                          victim_same_line;
   logic                                 victim_enter;
@@ -559,6 +567,7 @@ module bb_home_table
   always_ff @(posedge clk_i) begin
     if (full_valid) begin
       full_entry_q  <= slot_entry_q[full_slot];
+      full_line_q   <= slot_line_q[full_slot];
       victim_line_q <= eng_tbl_victim_line_i[full_slot];
     end
   end
@@ -574,6 +583,21 @@ module bb_home_table
   end
 
   assign victim_enter = enter_valid && enter_line == victim_line_q;
+
+  // Split the victim line's entries into those in a slot and those parked
+  // A back-invalidation waits only for the first kind, and the parked ones wait behind it, so the
+  // entries that others wait for never wait on a parked request.
+  assign victim_line_entries = victim_same_line | (victim_enter ? enter_mask : '0);
+  assign victim_running = victim_line_entries & (in_slot_q | admit_mask);
+  assign victim_parked = victim_line_entries & ~(in_slot_q | admit_mask) & REQUEST_MASK;
+
+  // Find the back-invalidations of the retried request's own line
+  always_comb begin
+    for (int unsigned b = 0; b < BACK_INVAL_ENTRIES; b++) begin
+      back_inval_line[b] = back_inval_valid[b] && !entry_free[BACK_INVAL_BASE+b] &&
+          addr_line(addr_q[BACK_INVAL_BASE+b]) == full_line_q;
+    end
+  end
 
   // Reuse the entry of the victim line, else take a free one
   assign back_inval_valid = valid_q[BACK_INVAL_BASE+:BACK_INVAL_ENTRIES];
@@ -632,18 +656,24 @@ module bb_home_table
   assign parked_d = (parked_q & ~entry_free & ~enter_mask) | push_mask;
   assign valid_d  = (valid_q & ~entry_free) | enter_mask | create_mask;
 
-  // A header that enters with the victim line goes ahead of the new back-invalidation
+  // Update the dependency rows
   always_comb begin
     for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
       dep_d[e] = dep_q[e];
       if (enter_mask[e]) begin
         dep_d[e] = enter_same_line;
       end else if (create_mask[e]) begin
-        dep_d[e] = victim_same_line | (victim_enter ? enter_mask : '0);
+        dep_d[e] = victim_running;
+      end
+      if (back_inval_create && victim_parked[e]) begin
+        dep_d[e] = dep_d[e] | create_mask;
       end
       if (full_hold[e]) begin
         dep_d[e][BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] =
-            dep_d[e][BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] | back_inval_wait;
+            dep_d[e][BACK_INVAL_BASE+:BACK_INVAL_ENTRIES] | back_inval_wait | back_inval_line;
+      end
+      if (full_q && e >= BACK_INVAL_BASE) begin
+        dep_d[e][full_entry_q] = 1'b0;
       end
       dep_d[e] = dep_d[e] & ~entry_free;
     end

@@ -136,7 +136,10 @@ module bb_home_table_checker
     for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
       if (table_id_t'(e) != admit_entry && valid_q[e] &&
           addr_q[e][PADDR_W-1:OFFSET_W] == admit_line) begin
-        if (!entry_free[e] && age_q[e] < admit_age) begin
+        // A back-invalidation goes ahead of the parked requests of its line, and a request
+        // never runs beside one
+        if (admit_entry < table_id_t'(BACK_INVAL_BASE) && !entry_free[e] &&
+            (age_q[e] < admit_age || e >= BACK_INVAL_BASE)) begin
           older_same_line = 1'b1;
         end
         if (in_slot_q[e]) begin

@@ -82,8 +82,11 @@ The ports, messages, registers and rules that you need to integrate or verify th
 - Eviction queues of 4 per cache, acknowledged at entry, a separate header path and a one-line writeback staging buffer per cache port.
 - AXI4 reads and writes in decision order, with same-line hazards held back, and error responses reported as error answers and sticky errors.
 - APB registers with sticky errors, an interrupt, port status and 15 event counters (`sw/bb_home_regs.h`).
+- Back-invalidation of a snoop-filter way when a set is full, chosen by a victim pointer per set and carried out as an internal request in line order.
+- Endpoint reset of any cache or of the I/O port in mid-traffic: snoops to the reset cache end as answered Invalid, lines it owned are handled as lost (other holders invalidated, LINE_LOST counted once), its own transactions end without answers, and its presence bits are scrubbed from all 512 sets before AttachAck.
+- A four-cache system test with real Bushbaby-L1D blocks, the home, an AXI4 memory model and DMA traffic on the I/O port (`dv/system`).
 
-Not yet built: back-invalidation of a snoop-filter way when a set is full (a request waits until a way frees), the handling of the lines and transactions of a cache whose link goes down (the lost-line checks, the scrub of its presence bits before AttachAck), and the four-cache system test with real L1Ds. The ports, messages, registers and outcomes are specified in `doc/home_interface.rst`, the inside of the block is described in `doc/home_architecture.rst`, and the register header is `sw/bb_home_regs.h`. The top is `bb_home` with the file list `rtl/bb_home.f`.
+The ports, messages, registers and outcomes are specified in `doc/home_interface.rst`, the inside of the block is described in `doc/home_architecture.rst`, and the register header is `sw/bb_home_regs.h`. The top is `bb_home` with the file list `rtl/bb_home.f`.
 
 ## Building and testing
 
@@ -173,11 +176,12 @@ The issues of the L1D are explained in `doc/release.rst`.
 | two mutants are waived | m027 of the L1D and m036 of the home in `dv/mutants/mutants.tsv`, each with its reason |
 | open store-drain slots are often lost | a drain is cancelled when the core uses its slot after all and is offered again two cycles later; no target depends on it |
 | the clock-gate race is not reproduced | a port-traffic difference between gated and ungated clocks was seen once; `make test` compares the three clock modes |
-| the home's snoop filter has no back-invalidation | a request to a full set waits until a cache evicts a line of that set, without bound if none does |
-| the home does not handle the lines of a cache whose link goes down | the lost-line handling, the scrub before AttachAck and the reuse of a transaction ID still in a slot after the reset are not built |
+| the home's back-invalidation victim is chosen round robin | a per-set pointer steps past each victim, so the way taken is the least recently allocated only once a set has filled in pointer order; the plan asks for the least recently allocated way |
+| a complete WriteBackDirty can be lost to an endpoint reset | one whose last flit has arrived but whose header has not yet entered the eviction queue is dropped with its data; its line then counts in LINE_LOST, as the specification (Endpoint reset) says, while the plan keeps it |
 | a late read error of a streamed Fill is not reported to the cache | a streamed Fill takes its error from the first R beat; a later error sets ERROR.MEM_READ only |
-| the home has not been synthesized or laid out | `make synth` and `make pnr` take the L1D only, so the home's 80 MHz budget is not measured |
-| the four-cache system test is not built | the home is tested with behavioural caches, so the L1D's streaming target against it is not measured |
+| the home misses 80 MHz | after placement the worst setup slack is −7.77 ns, in the request table's admission (52 entries checked, picked and compared with the locks in one cycle), then −3.40 ns in the ACK-wait allocation and −2.82 ns from the shared AMO ALU into the line buffers (`make synth SYN_TOP=bb_home`, then the flow's placement); the home has not been routed |
+| the transaction slot is long | `rtl/bb_home_slot.sv` has about 1,000 lines, past the house limit for one module |
+| the system test accepts older values after an L1D reset | every line that the reset core touched may read back an older value, not only the lines it owned; the exact set is checked by the home testbench |
 | two home proofs are bounded | the memory port to 10 cycles and the request table to 7, because unbounded proofs did not converge in five minutes |
-| the home's protocol model runs without the I/O port, resets and Detach | those runs did not finish in ten minutes, or (Detach, 326 s) are too long for `make model` |
+| the home's protocol model is small | one snoop-filter way and two lines; its reset, Detach and I/O configurations in `make model` run without evictions, and resets racing evictions on two lines were run by hand only; the victim pointer and the limit of four back-invalidations are not modelled |
 | EvictAck can pass 24 cycles under a sustained full-rate flush | a unit harness saw 29 to 40 cycles with four caches flushing at full rate and busy deltas; `make test` measured 3; a later EvictAck is correct, only slower |
