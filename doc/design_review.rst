@@ -344,7 +344,7 @@ These directed-random tests drive the concurrent activities of the block togethe
 Home node review
 ----------------
 
-The home node's documents were reviewed by a reviewer who had no part in the design and read only the requirements and the specifications. The Murphi models, the proofs and the random tests found further cases while the RTL was brought up. The first seven rows were found by the models, the proofs and the tests, the rest by the review. Each row gives the case, the fix and the test or run that covers it, and the Status column gives the result of the last ``make test`` run, or of ``make model`` and ``make formal`` where those cover the row. The *Home node protocol model* lists the cases that the protocol model found in the endpoint reset, Detach and Attach handling, which is not yet built.
+The home node's documents were reviewed by a reviewer who had no part in the design and read only the requirements and the specifications. The Murphi models, the proofs and the random tests found further cases while the RTL was brought up. The first seven rows were found by the models, the proofs and the tests, the rest by the review. Each row gives the case, the fix and the test or run that covers it, and the Status column gives the result of the last ``make test`` run, or of ``make model`` and ``make formal`` where those cover the row. The *Home node protocol model* lists the cases that the protocol model found in the endpoint reset, Detach and Attach handling.
 
 .. list-table::
    :header-rows: 1
@@ -413,9 +413,9 @@ The home node's documents were reviewed by a reviewer who had no part in the des
    * - 10
      - When every way of a set is taken by lines that no cache evicts, a request that needs an entry in that set waits for ever.
      - hang
-     - Back-invalidation of the least recently allocated way, not yet built. The request gives up its slot and retries, so other lines go on.
-     - ``random_set_conflict`` (a set full for about half of each run, no hang while caches evict)
-     - open, listed in the README
+     - Back-invalidation of a way chosen by a per-set victim pointer (see the Back-invalidation and endpoint reset review). The request gives up its slot and waits for the back-invalidation.
+     - ``random_set_conflict``, ``back_invalidate_stride``, ``random_back_invalidate``, the system test ``sys_set_conflict`` (the 32 KiB stride on four L1Ds)
+     - passes
    * - 11
      - With one IORSP credit and a stalled I/O agent, 8 ReadOnce requests could hold every slot while they waited for credits, and the caches could not proceed.
      - deadlock
@@ -445,4 +445,108 @@ The home node's documents were reviewed by a reviewer who had no part in the des
      - documentation gap
      - Both rows now give every order.
      - ``writeback_crossing``, ``race_writeback_snoop_removal``
+     - passes
+
+Findings on the home node plan
+------------------------------
+
+The plan of the home node was reviewed before the RTL, and five faults (H1 to H5) were fixed in the plan. The table gives each case as it applies to this design, the fix that the RTL carries and its directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - H1
+     - A writeback of X is acknowledged while its data still waits, and an I/O WriteUnique or an Upgrade over an O owner's writeback merges newer data and hands it to memory first. Memory ends with the older line.
+     - data corruption
+     - Every memory write is decided at one point with its data already in the home and enters the decided-write queue in that order. AW and W follow that order, and a read or a second write of a line waits for the first write's B.
+     - ``h1_write_order`` (W held low, a writeback of X racing an I/O WriteUnique and an Upgrade of X), ``writeback_crossing_merge``
+     - passes
+   * - H2
+     - A writeback is acknowledged at its header and its data then lost by an endpoint reset of its cache, so memory keeps the old line and nothing reports it.
+     - data loss
+     - A WriteBackDirty enters the eviction queue, and gets its EvictAck, only with all eight data flits in the port's staging buffer, and one in the queue is kept through the reset. One that has not entered the queue is dropped and its line stays recorded to the cache, so the scrub counts it in LINE_LOST.
+     - ``endpoint_reset_writeback_staging`` (a complete writeback in staging, one cut after the header and three data flits)
+     - passes
+   * - H3
+     - A holds X in O and C in S. B's ReadShared snoops A and A's link falls before it answers. The snoop counts as Invalid, B gets memory's older line while C keeps the newer one.
+     - data corruption
+     - A snoop to the recorded owner that ends by an endpoint reset, and a lookup that finds the owner reset or marked lost, make the slot send SnpInvalid to every other holder and read memory only after their answers. The line counts once in LINE_LOST.
+     - ``endpoint_reset_owner_lost`` (ReadShared and I/O ReadOnce), ``attach_scrub``, the protocol model with an endpoint reset
+     - passes
+   * - H4
+     - A snoop queued behind another slot's snoop in a cache's sequencer survives that cache's reset or Detach, and then waits for ever for its credit or reaches a cache whose clock is stopped.
+     - deadlock
+     - On Detach and on an endpoint reset every queued snoop of that cache ends as answered Invalid, marked as a loss after a reset, so H3 applies where the cache owned the line.
+     - ``endpoint_reset_queued_snoops`` (two queued snoops, then Detach, then a long endpoint reset)
+     - passes
+   * - H5
+     - Four caches flush at once and their 16 eviction headers queue for a directory that takes one update every two cycles, so the last EvictAck comes about 32 cycles late.
+     - late EvictAck
+     - Headers take a path of their own, the eviction queues acknowledge at entry, and the snoop filter takes one read-modify-write every cycle.
+     - ``evict_ack_flush`` (worst EvictAck reported), the EvictAck bound of 24 cycles checked in every test
+     - passes
+
+Back-invalidation and endpoint reset review
+-------------------------------------------
+
+The back-invalidation and the endpoint-reset design were reviewed before their RTL by a reviewer who read only the requirements and the documents, and the protocol model was extended with both. The first row comes from the model, the others from the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 16
+     - A back-invalidation took cache 1's InvalidData, then cache 1 detached and attached again at once. The scrub found cache 1 still recorded as owner, because the slot's delta was not yet applied, and counted a line in LINE_LOST that was not lost.
+     - wrong count
+     - The scrub starts only once every transaction that was in progress at the Attach has ended. Later transactions see the cache masked and never snoop it.
+     - the protocol model (Detach and reset configurations)
+     - passes
+   * - 17
+     - After a requester's reset, its corrective delta cleared the owner although the owner was another cache (w in O had answered OwnedData), so w's dirty line was recorded as clean.
+     - data corruption
+     - The corrective delta removes the requester and clears the owner only when its first delta made the requester the owner.
+     - an engine assertion that the corrective delta keeps an owner the first delta kept, checked in every test; ``random_endpoint_reset`` and ``endpoint_reset_requester`` (not shown to reach the OwnedData case)
+     - passes
+   * - 18
+     - A request waited on all four back-invalidation entries while one of them waited behind that request on the same line.
+     - deadlock
+     - A back-invalidation waits only for the transactions of its line that are in a slot. A request that gives its slot back leaves every back-invalidation's row, and parked requests of the line wait behind it.
+     - ``random_back_invalidate``, ``back_invalidate_stride``
+     - passes
+   * - 19
+     - A scrub emptied a way whose line a slot was about to grant. The way was freed and taken by another line, and the grant was never recorded.
+     - data corruption
+     - A scrub that empties a line held by a slot leaves the way reserved, as an eviction does.
+     - the snoop filter's held-way assertion, checked in every test; ``random_endpoint_reset`` and ``attach_scrub`` (not shown to reach the case)
+     - passes
+   * - 20
+     - Lines held only by caches that stay in reset cannot be freed, because their presence bits are masked, so a full set of such lines is back-invalidated again and again.
+     - livelock
+     - A back-invalidation's delta removes every presence bit, masked or not, and BACK_INVALIDATE counts only entries that were freed.
+     - ``random_back_invalidate``
+     - passes
+   * - 21
+     - One scrub op clears several ways of a set, and forwarding that carried one way per write would bring a cleared bit back.
+     - data corruption
+     - The write data of the snoop filter and its two forwarding records are kept per way.
+     - ``attach_scrub``, ``random_endpoint_reset``, the snoop filter's forwarding assertions
+     - passes
+   * - 22
+     - The specification did not say what happens to a complete writeback whose header has not yet entered the eviction queue at the reset, to a Fill whose last flit is dropped by the reset, or to a walk cut by a second reset.
+     - documentation gap
+     - The Endpoint reset section of the interface specification now gives each outcome.
+     - ``endpoint_reset_writeback_staging``, ``random_endpoint_reset``
      - passes

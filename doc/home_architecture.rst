@@ -90,7 +90,7 @@ After reset a clear walk writes zeros to all 512 sets, eight ways at a time, bef
 Transaction slots
 -----------------
 
-Each of the 8 slots holds one request, a 64-byte line buffer with a valid bit per beat, a written-byte mask for WriteUnique merges, the lookup result and the responses collected so far. A slot that answers a cache Fill from memory with nothing to merge passes each R beat straight to the requester's DAT queue in the cycle it arrives, once every snoop of the slot has been answered and its delta pushed, and sends from the line buffer the beats that could not go then. Each cache has a snoop sequencer with a queue of the slots that wait to snoop it, so one snoop is outstanding per cache and snoops of one slot to several caches go out in parallel.
+Each of the 8 slots holds one request, a 64-byte line buffer with a valid bit per beat, a written-byte mask for WriteUnique merges, the lookup result and the responses collected so far. A slot that answers a cache Fill from memory with nothing to merge passes each R beat straight to the requester's DAT queue in the cycle it arrives, once every snoop of the slot has been answered and its delta pushed, and sends from the line buffer the beats that could not go then. For each cache, a buffered beat of a Fill that has already started goes before a forwarded beat of another Fill, which then waits in its own line buffer. An older Fill therefore finishes first when an EvictAck has taken one of its cycles, and the cache's miss register is freed as early as possible. Each cache has a snoop sequencer with a queue of the slots that wait to snoop it, so one snoop is outstanding per cache and snoops of one slot to several caches go out in parallel.
 
 A slot pushes no delta, no memory write and no post-snoop memory read while an eviction of its line is still queued. A queued eviction is part of the line's state from the cycle it enters the queue, so the slot must see it applied first. The slot sends its Fill or UpgradeGrant only after its delta has been pushed, and engine deltas go ahead of eviction deltas in the snoop filter, so a grant is always recorded before any later eviction of the granted line.
 

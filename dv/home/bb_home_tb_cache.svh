@@ -156,7 +156,20 @@ class cache_agent;
   int unsigned          snoop_delay_fixed;
   bit                   hold_acks;
   int                   forced_txn = -1;
+  int                   preferred_txns[$];
   longint unsigned      ack_held_until;
+  bit                   hold_snoops;
+
+  // Endpoint reset: requested by a test, or due once a WriteBackDirty has sent cut_flits flits
+  int unsigned          reset_countdown;
+  int unsigned          reset_hold;
+  int                   cut_flits = -1;
+  int unsigned          cut_hold;
+  int unsigned          cut_delay = 1;
+  bit                   credits_pending;
+  longint unsigned      attach_ack_at;
+  int unsigned          owned_at_reset;
+  int unsigned          touched_at_reset;
 
   // Random traffic
   bit                   random_enabled;
@@ -246,6 +259,16 @@ class cache_agent;
 
   // Lose every line and transaction when the home's reset takes the cache down with it
   function void clear_for_reset();
+    forget_all();
+    random_enabled = 1'b0;
+    stream_enabled = 1'b0;
+    stream_left = 0;
+    reset(0, 0);
+    link_up_at = '1;
+    drive_idle();
+  endfunction
+
+  function void forget_all();
     foreach (mshrs[i]) begin
       if (mshrs[i].busy && mshrs[i].op != null) begin
         mshrs[i].op.err = 1'b1;
@@ -277,13 +300,56 @@ class cache_agent;
     evict_on_snoop.delete();
     hold_on_snoop.delete();
     expected_fill.delete();
-    random_enabled = 1'b0;
-    stream_enabled = 1'b0;
-    stream_left = 0;
     ack_held_until = 0;
-    reset(0, 0);
-    link_up_at = '1;
+    hold_snoops = 1'b0;
+  endfunction
+
+  // Reset of this cache alone. Its dirty lines, the data of a snoop answer cut short and its
+  // dirty victims not yet acknowledged may be lost, and its atomics in progress may or may not
+  // be done. A WriteBackDirty sent in full is written only if it entered the home's eviction
+  // queue before the link fell, which the cache cannot see.
+  function void endpoint_down(longint unsigned now, int unsigned hold);
+    bit owned[line_addr_t];
+    bit touched[line_addr_t];
+
+    // Mark the lines that may be lost and bound the count of owned lines
+    foreach (state[line]) begin
+      if (state[line] == ST_M || state[line] == ST_O) model.lose_line(line);
+      if (state[line] != ST_S) begin
+        if (!line_busy(line) && !ack_pending(line) && !(snoop_active && snoop.line == line)) owned[line] = 1'b1;
+        touched[line] = 1'b1;
+      end
+    end
+    foreach (victims[i]) if (victims[i].busy) begin
+      if (victims[i].dirty) model.lose_line(victims[i].line);
+      touched[victims[i].line] = 1'b1;
+    end
+    foreach (mshrs[i]) if (mshrs[i].busy) begin
+      if (mshrs[i].atomic != null) model.orphan_op(mshrs[i].atomic);
+      else touched[mshrs[i].line] = 1'b1;
+    end
+    foreach (open_grants[line]) touched[line] = 1'b1;
+    if (snoop_active) begin
+      if (srsp_sending && (srsp_msg == SRSP_INVALID_DATA || srsp_msg == SRSP_OWNED_DATA)) model.lose_line(snoop.line);
+      touched[snoop.line] = 1'b1;
+    end
+    owned_at_reset = owned.size();
+    touched_at_reset = touched.size();
+
+    // Forget every line and transaction and drop the link-up
+    foreach (state[line]) model.set_state(port, line, ST_I, $sformatf("cache %0d endpoint reset", port));
+    tb_log::info($sformatf("cache %0d reset for %0d cycles: %0d lines, %0d owned at rest, %0d owned or in flight",
+                 port, hold, state.size(), owned_at_reset, touched_at_reset));
+    forget_all();
+    reset(now, hold);
+    credits_pending = 1'b1;
     drive_idle();
+  endfunction
+
+  // Go down at the given drive from now on, 1 being the next
+  function void request_reset(int unsigned hold, int unsigned delay = 1);
+    reset_countdown = delay;
+    reset_hold = hold;
   endfunction
 
   function void drive_idle();
@@ -304,6 +370,10 @@ class cache_agent;
     dat_returns += dat_returns_later;
     dat_returns_later = 0;
     home_up = vif.home_link_up[port] === 1'b1;
+    if (!link_up)
+      tb_log::check(!(vif.req_credit[port] || vif.srsp_credit[port] || vif.ack_credit[port]), $sformatf(
+                    "cache %0d: credit return while its link-up is low (REQ %b SRSP %b ACK %b)", port,
+                    vif.req_credit[port], vif.srsp_credit[port], vif.ack_credit[port]));
     if (!(home_up && link_up)) begin
       req_credits = 0;
       srsp_credits = 0;
@@ -316,11 +386,16 @@ class cache_agent;
     // A credit pulse seen in this cycle can be used from the next cycle on
     req_credits += credits_arriving[0];
     if (req_credits != 0 && first_req_credit_at == 0) first_req_credit_at = now;
+    if (req_credits != 0 && credits_pending) begin
+      credits_pending = 1'b0;
+      model.end_orphans(port);
+    end
     srsp_credits += credits_arriving[1];
     ack_credits += credits_arriving[2];
     credits_arriving = {vif.ack_credit[port], vif.srsp_credit[port], vif.req_credit[port]};
-    tb_log::check(req_credits <= 31 && srsp_credits <= 31 && ack_credits <= 31, $sformatf(
-                  "cache %0d holds more than 31 credits: REQ %0d SRSP %0d ACK %0d", port,
+    tb_log::check(req_credits <= cfg.req_credits && srsp_credits <= cfg.srsp_credits &&
+                  ack_credits <= cfg.ack_credits, $sformatf(
+                  "cache %0d holds more credits than the home grants: REQ %0d SRSP %0d ACK %0d", port,
                   req_credits, srsp_credits, ack_credits));
     if (req_credits > max_req_credits) max_req_credits = req_credits;
     if (srsp_credits > max_srsp_credits) max_srsp_credits = srsp_credits;
@@ -340,8 +415,11 @@ class cache_agent;
     tb_log::check(!open_grants.exists(flit.line), $sformatf(
                   "cache %0d: snoop of %h between its grant and the ACK", port, flit.line));
     tb_log::check(!detached, $sformatf("cache %0d: snoop of %h after DetachAck", port, flit.line));
-    if (power_busy && power_op != null && power_op.kind == OP_DETACH && power_op.sent_request)
+    if (power_busy && power_op != null && power_op.kind == OP_DETACH && power_op.sent_request) begin
       snoops_crossing_detach++;
+      tb_log::check(now <= detach_sent_at + 1, $sformatf("cache %0d: snoop of %h %0d cycles after its Detach",
+                    port, flit.line, now - detach_sent_at));
+    end
     record = new();
     record.cache = port;
     record.msg = flit.msg;
@@ -493,7 +571,7 @@ class cache_agent;
                       "cache %0d: Fill of %h does not carry the data as read", port, entry.line));
         expected_fill.delete(entry.line);
       end else begin
-        model.check_fill(port, entry.line, entry.data, "Fill");
+        model.check_fill(port, entry.line, entry.data, "Fill", entry.state != ST_S);
       end
       data[entry.line] = entry.data;
       set_line(entry.line, entry.state == ST_S ? ST_S : entry.state == ST_M ? ST_M : ST_E, "Fill");
@@ -591,6 +669,7 @@ class cache_agent;
     end else begin
       attached = 1'b1;
       detached = 1'b0;
+      attach_ack_at = now;
     end
     finish_op(power_op, now);
   endfunction
@@ -639,6 +718,10 @@ class cache_agent;
     int          free[$];
     int unsigned most;
     if (forced_txn >= 0) return reusable(forced_txn, now) ? forced_txn : -1;
+    if (preferred_txns.size() != 0) begin
+      if (!reusable(preferred_txns[0], now)) return -1;
+      return preferred_txns.pop_front();
+    end
     foreach (mshrs[i]) if (reusable(i, now)) free.push_back(i);
     if (free.size() == 0) return -1;
 
@@ -873,6 +956,10 @@ class cache_agent;
   function void drive(longint unsigned now);
     bit home_up;
     drive_idle();
+    if (reset_countdown != 0) begin
+      reset_countdown--;
+      if (reset_countdown == 0) endpoint_down(now, reset_hold);
+    end
     if (!link_up && now >= link_up_at) link_up = 1'b1;
     vif.l1d_link_up[port] = link_up;
     home_up = vif.home_link_up[port] === 1'b1;
@@ -930,6 +1017,11 @@ class cache_agent;
     tb_log::progress();
     tb_log::trace($sformatf("cache %0d REQ %s txn %0d addr %h data_flit %0d beat %0d", port,
                   flit.msg.name(), flit.txn, flit.addr, flit.data_flit, flit.beat));
+    if (cut_flits >= 0 && req_current.victim != null && req_current.victim.dirty &&
+        DWORDS + 1 - req_current.flits.size() == cut_flits) begin
+      cut_flits = -1;
+      request_reset(cut_hold, cut_delay);
+    end
     if (!flit.data_flit) begin
       if (req_current.mshr != null && by_txn[flit.txn] != null) by_txn[flit.txn].sent_at = now;
       if (req_current.mshr != null) begin
@@ -953,7 +1045,7 @@ class cache_agent;
 
   function void drive_srsp(longint unsigned now);
     srsp_flit_t flit;
-    if (snoop_active && !srsp_sending && now >= snoop_answer_at) start_answer(now);
+    if (snoop_active && !srsp_sending && now >= snoop_answer_at && !hold_snoops) start_answer(now);
     if (!srsp_sending) return;
     flit = '0;
     flit.msg = srsp_msg;

@@ -34,6 +34,7 @@ class home_tb_config;
   // Pool of the random tests
   int unsigned pool_near = 6;
   int unsigned pool_one_set = 6;
+  int unsigned pool_sets = 1;
   int unsigned phases = 10;
 
   // Memory

@@ -17,6 +17,7 @@ class home_env;
   longint unsigned      reset_at;
   int unsigned          resets;
   int unsigned          quiet_cycles_checked;
+  int unsigned          still_lost;
 
   function new(virtual bb_home_tb_if vif, home_tb_config cfg, bit [63:0] seed);
     this.vif = vif;
@@ -87,6 +88,7 @@ class home_env;
     for (int i = 0; i < PORTS; i++) begin
       bit up;
       up = i < CACHES ? vif.home_link_up[i] === 1'b1 : vif.home_io_link_up === 1'b1;
+      tb_log::check(up || link_up_at[i] == 0, $sformatf("home link-up of port %0d fell while the home runs", i));
       if (up && link_up_at[i] == 0) begin
         link_up_at[i] = now;
         tb_log::check(now - released_at > DIR_SETS, $sformatf(
@@ -121,9 +123,10 @@ class home_env;
   // return leaves it before its link-up outputs rise
   function void check_reset_outputs();
     if (vif.rst_n === 1'b0)
-      tb_log::check(vif.r_ready === 1'b0 && vif.b_ready === 1'b0 && vif.pready === 1'b0, $sformatf(
-                    "ready high in reset: RREADY %b BREADY %b PREADY %b", vif.r_ready, vif.b_ready,
-                    vif.pready));
+      tb_log::check(vif.r_ready === 1'b0 && vif.b_ready === 1'b0 && vif.pready === 1'b0 &&
+                    vif.home_link_up === '0 && vif.home_io_link_up === 1'b0, $sformatf(
+                    "ready or link-up high in reset: RREADY %b BREADY %b PREADY %b link-up %b I/O %b",
+                    vif.r_ready, vif.b_ready, vif.pready, vif.home_link_up, vif.home_io_link_up));
     if (!reset_window) return;
     if (vif.home_link_up !== '0 || vif.home_io_link_up !== 1'b0) begin
       reset_window = 1'b0;
@@ -259,17 +262,42 @@ class home_env;
     foreach (caches[i]) caches[i].flush();
     wait_quiet();
     compared = 0;
+    still_lost = 0;
     foreach (model.lines[line]) begin
-      if (model.lines[line].lost) continue;
+      line_record record;
+      bit [511:0] image;
+      record = model.lines[line];
+      if (record.lost) continue;
       compared++;
-      tb_log::check(memory.read_line(line) == model.lines[line].current(), $sformatf(
-                    "memory image of %h differs from its newest value (version %0d)", line,
-                    model.lines[line].versions.size() - 1));
-      tb_log::check(model.lines[line].ops.size() == 0, $sformatf("line %h has operations left", line));
+      image = memory.read_line(line);
+
+      // A line lost by a reset and never read since may hold any value it had since its last write
+      if (record.reset_lost) begin
+        still_lost++;
+        tb_log::check(model.find(line, image, record.lost_floor, '1, 1'b0) >= 0, $sformatf(
+                      "memory image of lost %h is no version since %0d", line, record.lost_floor));
+      end else if (image != record.current() && record.ops.size() != 0) begin
+        tb_log::check(model.find(line, image, record.versions.size() - 1) >= 0, $sformatf(
+                      "memory image of %h differs from its newest value (version %0d) and its open operations",
+                      line, record.versions.size() - 1));
+      end else begin
+        tb_log::check(image == record.current(), $sformatf(
+                      "memory image of %h differs from its newest value (version %0d)", line,
+                      record.versions.size() - 1));
+      end
+      tb_log::check(model.only_orphans(line), $sformatf("line %h has operations left", line));
     end
-    tb_log::info($sformatf("final memory image compared for %0d lines", compared));
+    tb_log::info($sformatf("final memory image compared for %0d lines, %0d of them lost and not read since",
+                 compared, still_lost));
     check_credits();
   endtask
+
+  // Reset one port's device alone: cache 0 to 3, or the I/O port
+  function void endpoint_reset(int port, int unsigned hold);
+    if (port < CACHES) caches[port].request_reset(hold);
+    else io.request_reset(hold);
+  endfunction
+
 
   // Every credit is back once the traffic has stopped
   function void check_credits();

@@ -16,6 +16,7 @@ class io_request;
   bit [511:0]      rdata;
   int unsigned     beats;
   bit              err;
+  bit              dropped;
   bit              done;
   longint unsigned finished_at;
 endclass
@@ -53,6 +54,11 @@ class io_agent;
   // Directed-test hook: no IORSP credit is returned before this cycle
   longint unsigned      rsp_hold_until;
 
+  // Endpoint reset
+  int unsigned          reset_countdown;
+  int unsigned          reset_hold;
+  bit                   credits_pending;
+
   function new(virtual bb_home_tb_if vif, home_tb_config cfg, tb_rng rng, ref_model model);
     this.vif = vif;
     this.cfg = cfg;
@@ -73,24 +79,50 @@ class io_agent;
 
   // Lose every request with the home's reset
   function void clear_for_reset();
+    forget_all();
+    random_enabled = 1'b0;
+    reset(0, 0);
+    link_up_at = '1;
+    drive_idle();
+  endfunction
+
+  function void forget_all();
     foreach (to_send[i]) begin
       to_send[i].err = 1'b1;
+      to_send[i].dropped = 1'b1;
       to_send[i].done = 1'b1;
     end
     to_send.delete();
     foreach (open[i]) begin
       if (open[i] != null) begin
         open[i].err = 1'b1;
+        open[i].dropped = 1'b1;
         open[i].done = 1'b1;
       end
       open[i] = null;
       freed_at[i] = 0;
     end
     flits.delete();
-    random_enabled = 1'b0;
-    reset(0, 0);
-    link_up_at = '1;
+  endfunction
+
+  // Reset of the I/O agent alone. A WriteUnique in progress may or may not be performed.
+  function void endpoint_down(longint unsigned now, int unsigned hold);
+    int unsigned count;
+    count = 0;
+    foreach (open[i]) if (open[i] != null) begin
+      count++;
+      if (open[i].write) model.orphan_op(open[i].op);
+    end
+    tb_log::info($sformatf("I/O port reset for %0d cycles with %0d requests open", hold, count));
+    forget_all();
+    reset(now, hold);
+    credits_pending = 1'b1;
     drive_idle();
+  endfunction
+
+  function void request_reset(int unsigned hold, int unsigned delay = 1);
+    reset_countdown = delay;
+    reset_hold = hold;
   endfunction
 
   function bit idle();
@@ -148,6 +180,8 @@ class io_agent;
   function void sample(longint unsigned now);
     bit home_up;
     home_up = vif.home_io_link_up === 1'b1;
+    if (!link_up)
+      tb_log::check(!vif.io_req_credit, "IOREQ credit return while the I/O link-up is low");
     if (!(home_up && link_up)) begin
       req_credits = 0;
       credit_arriving = 1'b0;
@@ -156,9 +190,13 @@ class io_agent;
     end
     req_credits += credit_arriving;
     if (req_credits != 0 && first_credit_at == 0) first_credit_at = now;
+    if (req_credits != 0 && credits_pending) begin
+      credits_pending = 1'b0;
+      model.end_orphans(IO_PORT);
+    end
     credit_arriving = vif.io_req_credit;
     if (req_credits > max_req_credits) max_req_credits = req_credits;
-    tb_log::check(req_credits <= 31, "I/O agent holds more than 31 IOREQ credits");
+    tb_log::check(req_credits <= cfg.ioreq_credits, $sformatf("I/O agent holds %0d IOREQ credits", req_credits));
     if (vif.io_rsp_valid) receive(vif.io_rsp, now);
   endfunction
 
@@ -283,6 +321,10 @@ class io_agent;
   function void drive(longint unsigned now);
     bit home_up;
     drive_idle();
+    if (reset_countdown != 0) begin
+      reset_countdown--;
+      if (reset_countdown == 0) endpoint_down(now, reset_hold);
+    end
     if (!link_up && now >= link_up_at) link_up = 1'b1;
     vif.io_link_up = link_up;
     home_up = vif.home_io_link_up === 1'b1;

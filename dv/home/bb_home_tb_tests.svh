@@ -70,10 +70,25 @@ class test_runner;
       "txn_reuse_after_answer": txn_reuse_after_answer();
       "home_reset_traffic": home_reset_traffic();
       "writeback_crossing_merge": writeback_crossing_merge();
+      "h1_write_order": h1_write_order();
       "io_credit_starve": io_credit_starve();
       "read_error_beat": read_error_beat();
       "read_error_late_buffered": read_error_late_buffered();
       "detach_snoop_cross": detach_snoop_cross();
+      "back_invalidate_stride": back_invalidate_stride();
+      "endpoint_reset_owner_lost": endpoint_reset_owner_lost();
+      "endpoint_reset_queued_snoops": endpoint_reset_queued_snoops();
+      "endpoint_reset_writeback_staging": endpoint_reset_writeback_staging();
+      "endpoint_reset_each_port": endpoint_reset_each_port();
+      "endpoint_reset_txn_reuse": endpoint_reset_txn_reuse();
+      "attach_scrub": attach_scrub();
+      "endpoint_reset_requester": endpoint_reset_requester();
+      "home_reset_first_access": home_reset_traffic();
+      "random_endpoint_reset": random_endpoint_reset();
+      "random_back_invalidate": begin
+        random_traffic(1'b0, 1'b0);
+        expect_back_invalidations();
+      end
       "random", "random_backpressure", "random_slow_memory", "random_fast_memory",
           "random_set_conflict", "random_held_acks": random_traffic(1'b0, 1'b0);
       "random_atomic": random_traffic(1'b1, 1'b0);
@@ -141,6 +156,25 @@ class test_runner;
         cfg.io_rate_percent = 25;
         cfg.ack_hold_percent = 20;
       end
+      "random_back_invalidate": begin
+        cfg.pool_sets = 3;
+        cfg.pool_one_set = 10;
+        cfg.pool_near = 2;
+        cfg.max_lines = 16;
+        cfg.mix_evict = 2;
+        cfg.rate_percent = 20;
+      end
+      "random_endpoint_reset": begin
+        cfg.io_rate_percent = 8;
+        cfg.mix_atomic = 4;
+        cfg.phases = 10;
+      end
+      "endpoint_reset_txn_reuse": begin
+        cfg.read_latency_min = 60;
+        cfg.read_latency_max = 100;
+      end
+      "endpoint_reset_each_port": cfg.io_rate_percent = 10;
+      "home_reset_first_access": cfg.iorsp_credit_delay = 6;
       "io_credit_starve": cfg.iorsp_credits = 3;
       "txn_reuse_after_answer": begin
         cfg.write_latency_min = 30;
@@ -901,7 +935,8 @@ class test_runner;
     line_addr_t pool[$];
     line_addr_t base;
     base = fresh_line();
-    for (int i = 0; i < cfg.pool_one_set; i++) pool.push_back(base + line_addr_t'(i * DIR_SETS));
+    for (int set = 0; set < cfg.pool_sets; set++)
+      for (int i = 0; i < cfg.pool_one_set; i++) pool.push_back(base + line_addr_t'(i * DIR_SETS + set * 37));
     for (int i = 1; i <= cfg.pool_near; i++) pool.push_back(base + line_addr_t'(i));
     if (atomics && cfg.mix_atomic == 0) cfg.mix_atomic = 6;
     if (io && cfg.io_rate_percent == 0) cfg.io_rate_percent = 5;
@@ -1612,4 +1647,7 @@ class test_runner;
     check_error_register("detach_snoop_cross");
     env.drain_and_check();
   endtask
+
+  `include "bb_home_tb_endpoint_tests.svh"
+  `include "bb_home_tb_plan_tests.svh"
 endclass

@@ -149,12 +149,15 @@ The figures below were measured on the home node as it stands on main. Those of 
 | EvictAck after the last flit, worst over four caches flushing at once | at most 24 cycles | 3 | `make test` (evict_ack_flush) |
 | AXI R channel busy, four caches streaming reads of distinct lines, 40-cycle memory | at least 90% | 100% | `make test` (read_bandwidth) |
 | requests to a line held by no other cache that send no snoop, four-cache random mix | at least 95% | 100% | `make test` (no_snoop) |
-| one L1D streaming against the home with a 34-cycle memory | the L1D's 85% of the fill link | not measured, the system test with real L1Ds is not built | none |
-| home tests of `dv/tests/list` | all pass | 60 of 60 passed | `make test` |
+| one L1D streaming 128 KiB against the home with a 34-cycle memory, fill-link utilization as the L1D's stream_bandwidth test measures it | at least 85% | 89.3% | `make test` (sys_stream) |
+| home tests of `dv/tests/list` | all pass | 79 of 79 passed | `make test` |
+| four-cache system tests of `dv/tests/list` (random traffic on the three L1D builds, flush and rejoin, L1D reset, 32 KiB stride, streaming) | all pass | 7 of 7 passed, on the three L1D builds | `make test` |
 | line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.5% (836 of 840 lines), 97.8% (614 of 628 branches) | `make coverage` |
 | directory pipeline model, two requests and one eviction | no error, every cover hit | no error, every cover hit, 53,416 states | `make model` |
 | directory pipeline model, three requests and no eviction, filling the set | no error, every cover hit | no error, every cover hit, 198,116 states | `make model` |
-| protocol model, two caches, two lines, one snoop-filter way, without the I/O port, resets and Detach | no error | no error, progress proved, 748,490 states | `make model` |
+| protocol model, two caches, two lines, one snoop-filter way | no error | no error, progress proved, 843,866 states | `make model` |
+| protocol model with an endpoint reset, Detach and an I/O request, no evictions | no error | no error, progress proved, 871,978 states | `make model` |
+| protocol model with two endpoint resets, no evictions; the same on one line with evictions; three caches with one reset | no error | no error, progress proved, 74,080, 95,977 and 304,732 states | `make model` |
 | proofs of the cache port (credits, endpoint reset), memory port (read and write order, nothing lost) and request table (one admission per line, locks, order), with a cover run each | pass | all pass; the cache port unbounded (k-induction), the memory port bounded at 10 cycles, the request table at 7 | `make formal` |
 | mutants of the home's units | every one killed, at most two waived in the whole table | 29 of 30 killed, m036 waived | `make mutants` |
 
