@@ -16,6 +16,7 @@ module bb_home_cache_port_formal
     input logic       l1d_home_ack_valid_i,
     input ack_flit_t  l1d_home_ack_i,
     input logic       dir_cport_init_done_i,
+    input logic       tbl_cport_quiet_i,
     input logic       tbl_cport_req_credit_i,
     input logic       evict_cport_req_credit_i,
     input logic       evict_cport_stage_taken_i,
@@ -79,6 +80,8 @@ module bb_home_cache_port_formal
   session_t   session_q;
   session_t   taken_session_q;
   logic       both_up_prev_q;
+  logic       quiet_seen_q;
+  logic       quiet_late_q;
   sum_t       req_sum;
   sum_t       srsp_sum;
   sum_t       ack_sum;
@@ -201,6 +204,21 @@ module bb_home_cache_port_formal
     end
   end
 
+  // Note whether the table has shown the port quiet since the link rose, and whether it was late
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !link_up) begin
+      quiet_seen_q <= 1'b0;
+      quiet_late_q <= 1'b0;
+    end else begin
+      if (tbl_cport_quiet_i) begin
+        quiet_seen_q <= 1'b1;
+      end
+      if (cport_regs_link_up_o && !quiet_seen_q && !tbl_cport_quiet_i) begin
+        quiet_late_q <= 1'b1;
+      end
+    end
+  end
+
   // Count every REQ, SRSP and ACK credit of a session, at the cache, in flight or in the port
   assign req_sum = sum_t'(req_held_q) + sum_t'(home_l1d_req_credit_o) + sum_t'(u_port.req_pending_q)
       + sum_t'(u_port.table_valid_q) + sum_t'(u_port.evict_valid_q) + sum_t'(u_port.data_valid_q)
@@ -289,6 +307,11 @@ module bb_home_cache_port_formal
       !(home_l1d_req_credit_o || home_l1d_srsp_credit_o || home_l1d_ack_credit_o)
       || cport_regs_link_up_o);
 
+  // Return no REQ credit of a session before the table has shown the port quiet
+  f_req_after_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(home_l1d_req_credit_o || u_port.req_open_q) || quiet_seen_q);
+
   // Send SNP and DAT flits only against a credit the cache granted
   f_snp_with_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -321,6 +344,10 @@ module bb_home_cache_port_formal
   // Reach credits returned in a later session, and a taken line freed after a reset
   c_credit_after_reset :
   cover property (@(posedge clk_i) rst_ni && (session_q == 2'd2) && home_l1d_req_credit_o);
+
+  c_credit_after_late_quiet :
+  cover property (@(posedge clk_i) rst_ni && (session_q == 2'd2) && home_l1d_req_credit_o
+      && quiet_late_q);
 
   c_taken_line_freed_later :
   cover property (@(posedge clk_i) rst_ni && stage_free && (taken_session_q != session_q)

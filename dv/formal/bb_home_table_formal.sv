@@ -18,7 +18,8 @@ module bb_home_table_formal
     input logic       [1:0] evict_line_i,
     input slot_mask_t       eng_tbl_slot_done_i,
     input slot_mask_t       eng_tbl_slot_ack_i,
-    input slot_mask_t       eng_tbl_slot_retry_i
+    input slot_mask_t       eng_tbl_slot_retry_i,
+    input slot_mask_t       eng_tbl_slot_full_i
 );
 
   // Two caches with two transaction IDs each, two lines and two eviction entries
@@ -27,6 +28,7 @@ module bb_home_table_formal
   localparam int unsigned LINES_USED = 2;
   localparam int unsigned EVICTS_USED = 2;
   localparam int unsigned USERS = CACHES_USED * TXNS_USED;
+  localparam int unsigned BACK_INVAL_BASE = CACHES * CACHE_TXNS + IO_TXNS;
 
   typedef logic [$clog2(USERS)-1:0] user_t;
 
@@ -52,12 +54,17 @@ module bb_home_table_formal
   logic                                              tbl_eng_admit_valid_o;
   admit_t                                            tbl_eng_admit_o;
   logic                                              tbl_eng_ack_wait_ready_o;
+  line_addr_t      [      SLOTS-1:0]                 eng_tbl_victim_line_i;
+  logic            [     CACHES-1:0]                 tbl_cport_quiet_o;
+  logic                                              tbl_io_quiet_o;
   table_events_t                                     tbl_regs_events_o;
   protocol_error_t                                   tbl_regs_protocol_error_o;
 
   slot_mask_t                                        slot_busy_q;
   logic            [      SLOTS-1:0]                 slot_line_q;
   cache_id_t       [      SLOTS-1:0]                 slot_cache_q;
+  slot_mask_t                                        slot_home_q;
+  slot_mask_t                                        slot_full;
   slot_mask_t                                        slot_orphan_q;
   slot_mask_t                                        slot_acked_q;
   slot_mask_t                                        slot_orphan;
@@ -77,6 +84,19 @@ module bb_home_table_formal
   logic            [      USERS-1:0]                 user_arrive;
   logic            [      USERS-1:0]                 user_free;
   table_id_t       [      USERS-1:0]                 user_entry;
+  slot_id_t        [      USERS-1:0]                 user_slot_q;
+  logic            [      USERS-1:0]                 user_in_slot_q;
+  logic            [      USERS-1:0]                 user_full;
+  logic            [      USERS-1:0]                 user_full_q;
+  logic            [      USERS-1:0]                 user_wait_q;
+  logic            [      USERS-1:0]                 user_wait_new_q;
+  logic            [      USERS-1:0]                 user_victim_q;
+  logic            [      USERS-1:0]                 user_done_wait_q;
+  logic            [ LINES_USED-1:0]                 back_inval_line;
+  logic                                              back_inval_duplicate;
+  logic                                              back_inval_room;
+  logic                                              admit_back_inval;
+  logic            [CACHES_USED-1:0]                 cport_idle;
 
   logic                                              admit_line;
   user_t                                             admit_user;
@@ -122,6 +142,13 @@ module bb_home_table_formal
   assign io_tbl_req_i         = '0;
   assign io_tbl_stage_valid_i = 1'b0;
 
+  // Name the other line as the victim of a full set
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      eng_tbl_victim_line_i[slot] = line_addr_t'(!slot_line_q[slot]);
+    end
+  end
+
   // Send only the kinds a cache sends
   m_cache_kind :
   assume property (@(posedge clk_i) (req_kind_i[0] <= KIND_ATOMIC) && (req_kind_i[1] <= KIND_ATOMIC));
@@ -134,10 +161,12 @@ module bb_home_table_formal
     end
     slot_end = slot_busy_q & (eng_tbl_slot_done_i | eng_tbl_slot_retry_i);
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      slot_orphan[slot] = slot_orphan_q[slot] || cport_reset_i[slot_cache_q[slot]];
-      slot_ack_now[slot] = cport_tbl_ack_valid_i[slot_cache_q[slot]]
+      slot_orphan[slot] = !slot_home_q[slot]
+          && (slot_orphan_q[slot] || cport_reset_i[slot_cache_q[slot]]);
+      slot_ack_now[slot] = !slot_home_q[slot] && cport_tbl_ack_valid_i[slot_cache_q[slot]]
           && (cport_tbl_ack_i[slot_cache_q[slot]].line[0] == slot_line_q[slot]);
     end
+    slot_full = slot_busy_q & eng_tbl_slot_retry_i & eng_tbl_slot_full_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -150,8 +179,10 @@ module bb_home_table_formal
       slot_orphan_q <= slot_orphan;
       slot_acked_q  <= slot_acked_q | slot_ack_now;
       if (tbl_eng_admit_valid_o) begin
-        slot_orphan_q[tbl_eng_admit_o.slot] <= cport_reset_i[tbl_eng_admit_o.port[CACHE_W-1:0]];
-        slot_acked_q[tbl_eng_admit_o.slot] <= cport_tbl_ack_valid_i[tbl_eng_admit_o.port[CACHE_W-1:0]]
+        slot_orphan_q[tbl_eng_admit_o.slot] <= (tbl_eng_admit_o.port != HOME_PORT)
+            && cport_reset_i[tbl_eng_admit_o.port[CACHE_W-1:0]];
+        slot_acked_q[tbl_eng_admit_o.slot] <= (tbl_eng_admit_o.port != HOME_PORT)
+            && cport_tbl_ack_valid_i[tbl_eng_admit_o.port[CACHE_W-1:0]]
             && (cport_tbl_ack_i[tbl_eng_admit_o.port[CACHE_W-1:0]].line[0]
                 == tbl_eng_admit_o.addr[OFFSET_W]);
       end
@@ -162,6 +193,7 @@ module bb_home_table_formal
     if (tbl_eng_admit_valid_o) begin
       slot_line_q[tbl_eng_admit_o.slot]  <= tbl_eng_admit_o.addr[OFFSET_W];
       slot_cache_q[tbl_eng_admit_o.slot] <= tbl_eng_admit_o.port[CACHE_W-1:0];
+      slot_home_q[tbl_eng_admit_o.slot]  <= tbl_eng_admit_o.port == HOME_PORT;
     end
   end
 
@@ -172,6 +204,14 @@ module bb_home_table_formal
           && ((eng_tbl_slot_done_i & eng_tbl_slot_retry_i) == '0)
           && ((eng_tbl_slot_ack_i & ~eng_tbl_slot_done_i) == '0)
           && (((eng_tbl_slot_done_i & eng_tbl_slot_ack_i) == '0) || tbl_eng_ack_wait_ready_o)));
+
+  // Find a set full only for a cache's request, one retry at a time, and end a back-invalidation
+  // without an ACK wait
+  m_slot_full :
+  assume property (@(posedge clk_i) !rst_ni
+      || (((eng_tbl_slot_full_i & ~(eng_tbl_slot_retry_i & slot_busy_q & ~slot_home_q)) == '0)
+          && ((eng_tbl_slot_full_i & (eng_tbl_slot_full_i - slot_mask_t'(1))) == '0)
+          && ((eng_tbl_slot_ack_i & slot_home_q) == '0)));
 
   // Lines waiting for an ACK, opened at the end of a slot the cache has not yet acknowledged
   always_ff @(posedge clk_i) begin
@@ -187,8 +227,9 @@ module bb_home_table_formal
         end
       end
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (slot_busy_q[slot] && eng_tbl_slot_done_i[slot] && eng_tbl_slot_ack_i[slot]
-            && !slot_orphan[slot] && !slot_acked_q[slot] && !slot_ack_now[slot]) begin
+        if (slot_busy_q[slot] && !slot_home_q[slot] && eng_tbl_slot_done_i[slot]
+            && eng_tbl_slot_ack_i[slot] && !slot_orphan[slot] && !slot_acked_q[slot]
+            && !slot_ack_now[slot]) begin
           wait_q[slot_cache_q[slot]][slot_line_q[slot]] <= 1'b1;
         end
       end
@@ -202,7 +243,7 @@ module bb_home_table_formal
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (slot_busy_q[slot]) begin
         line_busy[slot_line_q[slot]] = 1'b1;
-        if (!slot_acked_q[slot] && !slot_orphan_q[slot]) begin
+        if (!slot_home_q[slot] && !slot_acked_q[slot] && !slot_orphan_q[slot]) begin
           ack_owed[slot_cache_q[slot]][slot_line_q[slot]] = 1'b1;
         end
       end
@@ -257,10 +298,91 @@ module bb_home_table_formal
     end
   end
 
+  // Lines with a back-invalidation entry
+  always_comb begin
+    back_inval_line = '0;
+    back_inval_duplicate = 1'b0;
+    back_inval_room = 1'b0;
+    for (int unsigned entry = BACK_INVAL_BASE; entry < TABLE_ENTRIES; entry++) begin
+      if (u_table.valid_q[entry]) begin
+        if (back_inval_line[u_table.addr_q[entry][OFFSET_W]]) begin
+          back_inval_duplicate = 1'b1;
+        end
+        back_inval_line[u_table.addr_q[entry][OFFSET_W]] = 1'b1;
+      end else begin
+        back_inval_room = 1'b1;
+      end
+    end
+  end
+
+  // Follow each request that found its set full until the back-invalidation of the victim ends
+  for (genvar user = 0; user < USERS; user++) begin : g_full
+    assign user_full[user] = user_in_slot_q[user] && slot_full[user_slot_q[user]]
+        && !slot_orphan[user_slot_q[user]];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        user_full_q[user]      <= 1'b0;
+        user_wait_q[user]      <= 1'b0;
+        user_wait_new_q[user]  <= 1'b0;
+        user_done_wait_q[user] <= 1'b0;
+      end else begin
+        user_full_q[user]     <= user_full[user];
+        user_wait_new_q[user] <= 1'b0;
+        if (user_full[user]) begin
+          user_victim_q[user] <= !slot_line_q[user_slot_q[user]];
+        end
+        if (user_wait_q[user] && !back_inval_line[user_victim_q[user]]) begin
+          user_wait_q[user]      <= 1'b0;
+          user_done_wait_q[user] <= 1'b1;
+        end
+        if (user_full_q[user] && (back_inval_room || back_inval_line[user_victim_q[user]])) begin
+          user_wait_q[user]     <= 1'b1;
+          user_wait_new_q[user] <= 1'b1;
+        end
+        if (user_free[user] || user_arrive[user]) begin
+          user_wait_q[user]      <= 1'b0;
+          user_wait_new_q[user]  <= 1'b0;
+          user_done_wait_q[user] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        user_in_slot_q[user] <= 1'b0;
+      end else if (tbl_eng_admit_valid_o && (tbl_eng_admit_o.entry == user_entry[user])) begin
+        user_in_slot_q[user] <= 1'b1;
+      end else if (slot_end[user_slot_q[user]]) begin
+        user_in_slot_q[user] <= 1'b0;
+      end
+      if (tbl_eng_admit_valid_o && (tbl_eng_admit_o.entry == user_entry[user])) begin
+        user_slot_q[user] <= tbl_eng_admit_o.slot;
+      end
+    end
+
+    f_back_inval_made :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !user_wait_new_q[user] || back_inval_line[user_victim_q[user]]);
+  end
+
+  // Find the ports with no entry
+  always_comb begin
+    for (int unsigned cache = 0; cache < CACHES_USED; cache++) begin
+      cport_idle[cache] = 1'b1;
+      for (int unsigned txn = 0; txn < CACHE_TXNS; txn++) begin
+        if (u_table.valid_q[cache*CACHE_TXNS+txn] || u_table.parked_q[cache*CACHE_TXNS+txn]) begin
+          cport_idle[cache] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Decode the admission of this cycle
   assign admit_line = u_table.admit_hdr.addr[OFFSET_W];
   assign admit_user = {u_table.admit_entry[3], u_table.admit_entry[0]};
   assign admit_user_valid = (u_table.admit_entry[5:4] == '0) && (u_table.admit_entry[2:1] == '0);
+  assign admit_back_inval = u_table.admit_entry >= table_id_t'(BACK_INVAL_BASE);
 
   always_comb begin
     line_locked = '0;
@@ -310,7 +432,28 @@ module bb_home_table_formal
   f_admit_known_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !u_table.admit
       || (admit_user_valid && (user_live_q[admit_user] || user_arrive[admit_user])
-          && (user_line[admit_user] == admit_line)));
+          && (user_line[admit_user] == admit_line))
+      || (admit_back_inval && !u_table.admit_new && u_table.valid_q[u_table.admit_entry]));
+
+  // A back-invalidation per victim line, waited for by the request that found its set full
+  f_back_inval_one_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !back_inval_duplicate);
+
+  f_back_inval_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tbl_eng_admit_valid_o
+      || ((tbl_eng_admit_o.entry >= table_id_t'(BACK_INVAL_BASE))
+          == (tbl_eng_admit_o.port == HOME_PORT))
+      && ((tbl_eng_admit_o.port != HOME_PORT)
+          || ((tbl_eng_admit_o.kind == KIND_BACK_INVAL) && !tbl_dir_lookup_o.alloc)));
+
+  f_full_waits_back_inval :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_table.admit || !admit_user_valid || !(user_full_q[admit_user] || user_wait_q[admit_user]));
+
+  // Quiet while no request of the cache is left
+  f_cport_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tbl_cport_quiet_o[CACHES_USED-1:0] == cport_idle);
 
   // No admission of a line that waits for an ACK or has a queued eviction
   f_admit_unlocked :
@@ -348,6 +491,10 @@ module bb_home_table_formal
   c_admit_after_eviction :
   cover property (@(posedge clk_i) rst_ni && u_table.admit && u_table.lock_release
       && (u_table.evict_valid_q != '0) && (evict_pending_valid_i == '0));
+
+  c_retry_after_back_inval :
+  cover property (@(posedge clk_i) rst_ni && u_table.admit && admit_user_valid
+      && user_done_wait_q[admit_user]);
 
   c_second_of_line :
   cover property (@(posedge clk_i) rst_ni && u_table.admit && admit_user_valid
