@@ -224,3 +224,30 @@ For release 1.0, the block was laid out one unit at a time with ``make pnr SYN_T
 ``bb_fabric_port``, ``bb_power_ctrl`` and ``bb_victim_buffer`` passed every check of ``make pnr`` of that time and reported no max-slew or max-capacitance violation. ``bb_snoop_ctrl`` passed them too, but its final report listed 2 max-slew violations (address pins of two duplicate tag macros, 0.61 ns against 0.60 ns) and 7 max-capacitance violations, which the reader now fails. It was not laid out again with the new settings. ``bb_fabric_port`` was laid out again with them (``make pnr SYN_TOP=bb_fabric_port SYN_CORES=2``, 17 minutes) and passed every check of the current reader: worst setup slack 3.403 / 4.354 ns, worst hold slack 0.316 / 0.203 ns (slow / fast corner), 2,640 cells after timing repair, and no max-slew, max-capacitance or max-fanout violation.
 
 The worst path of ``bb_mshr_file`` after global routing is the combinational path from the DAT input to the load response, which the SDC gives 5 ns as a unit (3.75 ns at each port), although in the block it ends at the response register of the pipeline. ``bb_arrays`` cannot meet the SDC on its own. Its worst setup path runs from a data bank's read data to the snoop beat output. The macro's clock-to-output time is 7.4 ns at the slow corner, and the output delay of 3.75 ns leaves 8.75 ns for the whole path, but in the block this path ends at the fabric port's SRSP register in the same cycle, with no output delay to subtract. Its hold miss is at a bank's read enable, which the SDC's minimum input delay of 0.5 ns reaches sooner than a flop of the pipeline would. Its detailed routing was stopped to give the other units the machine.
+
+Home node
+---------
+
+The same flow takes the home node. ``make synth SYN_TOP=bb_home`` synthesizes the home node with ``rtl/bb_home.f`` and its eight ``RM_IHPSG13_2P_512x32_c2_bm_bist`` macros, and ``make pnr SYN_TOP=bb_home`` lays it out on a die of 3800 × 3800 µm. ``syn/macro_place_home.tcl`` puts four macros in a row along the top edge with their pins down and four along the bottom edge with their pins up, so the block's pins go on the left and right edges. The synthesized logic fills about 35% of the free core at a placement density of 0.35.
+
+The home was synthesized once, on its RTL before back-invalidation and the endpoint-reset handling were added, and then placed by the flow's ``place`` target with the settings of ``syn/config.mk``. The clock tree was built without its timing repair, and the home has not been routed. The figures are of the slow corner on estimated wires.
+
+=============================================================== =========================================
+Figure                                                          Result
+=============================================================== =========================================
+cells and area after synthesis, macros included                 343,125 cells, 5.67 mm² (169,917 of the cells are buffers of ABC, which the floorplan removes)
+flip-flops                                                      26,345
+worst setup slack after placement                               −7.77 ns, 7,367 of 27,505 data endpoints failing
+worst hold slack after placement                                +0.12 ns
+worst setup slack after the clock tree, without timing repair   −7.91 ns
+=============================================================== =========================================
+
+The worst paths after placement are these.
+
+* The request table's admission, about 56 cells deep (−7.77 ns): the candidate check of 52 entries, the round-robin pick over them, the mux of the picked line and its compare with the 16 queued evictions and 24 ACK-wait entries.
+* The ACK-wait allocation (−3.40 ns): an ACK matched against the slots' lines, then the count of free entries.
+* The shared AMO ALU into every line-buffer bit of the slots (−2.82 ns).
+* The memory read issue (−0.89 ns): the compare with the queued evictions, the round-robin pick and the AR address.
+* The snoop filter's write path into the macros (−0.22 ns).
+
+The admission must be split over two cycles before the home can meet 80 MHz. Note that the table grew by the four back-invalidation entries after this run.
