@@ -964,6 +964,26 @@ class test_runner;
                  most_in_set, pool[0][DIR_SET_W-1:0], cycles_set_full, DIR_WAYS, most_open_grants,
                  most_on_one_id));
     env.drain_and_check();
+    check_no_back_invalidation(pool);
+  endtask
+
+  // A pool with at most 8 lines in every set can never fill a set, so nothing may have been
+  // back-invalidated. A snoop filter left uncleared after reset fails here.
+  task check_no_back_invalidation(line_addr_t pool[$]);
+    int unsigned per_set[dir_set_t];
+    int unsigned most;
+    bit [31:0]   count;
+    most = 0;
+    foreach (pool[i]) begin
+      dir_set_t set;
+      set = pool[i][DIR_SET_W-1:0];
+      per_set[set] = per_set.exists(set) ? per_set[set] + 1 : 1;
+      if (per_set[set] > most) most = per_set[set];
+    end
+    if (most > DIR_WAYS) return;
+    read_counter(COUNT_BACK_INVALIDATE, count);
+    tb_log::check(count == 0, $sformatf("%0d back-invalidations with at most %0d pool lines in a set", count,
+                  most));
   endtask
 
   // Count the lines of one snoop-filter set that some cache holds or is evicting, and the
