@@ -95,13 +95,13 @@ The ports, messages, registers and outcomes are specified in `doc/home_interface
 | `.ci/run` | the CI entry point: installs what is missing from Debian (make, g++, python3, ccache), checks the tools, then runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants` |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the default, `AMO_EN=0` and `SNOOP_FILTER_EN=0` builds of the L1D and on `bb_home` |
 | `make elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `make test` | the unit and top-level tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values, then the port-traffic comparison of gated, override and pass-through clocks (`dv/gating/run.sh`) |
-| `make coverage` | line and branch coverage of `rtl/` over the whole test list, with the exclusions of `dv/coverage/exclusions.txt` |
+| `make test` | the unit tests, the L1D and home testbench tests and the four-cache system tests of `dv/tests/list`, each self-checking, on fixed seeds, with assertions on and random initial values, then the port-traffic comparison of gated, override and pass-through clocks (`dv/gating/run.sh`) |
+| `make coverage` | line and branch coverage of `rtl/` over the test list without the system tests, with the exclusions of `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file of the L1D, and of the home's cache port, request table and memory port |
 | `make model` | the Murphi protocol and pipeline models of the L1D and of the home node under rumur; `make model-full` runs the L1D protocol model at three addresses |
 | `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
-| `make synth` | synthesis of the L1D on IHP SG13G2, then its cell count and area (outside CI) |
+| `make synth` | synthesis of the L1D on IHP SG13G2, or of the home with `SYN_TOP=bb_home`, then its cell count and area (outside CI) |
 | `make pnr` | the layout flow of the L1D to its final report on extracted parasitics, then a check of the flow's reports for router DRC violations, unrouted nets, slack at both corners and max slew and capacitance (outside CI); `SYN_TOP=<unit>` lays out one unit alone |
 | `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
