@@ -152,7 +152,7 @@ The figures below were measured on the home node as it stands on main. Those of 
 | one L1D streaming 128 KiB against the home with a 34-cycle memory, fill-link utilization as the L1D's stream_bandwidth test measures it | at least 85% | 89.3% | `make test` (sys_stream) |
 | home tests of `dv/tests/list` | all pass | 79 of 79 passed | `make test` |
 | four-cache system tests of `dv/tests/list` (random traffic on the three L1D builds, flush and rejoin, L1D reset, 32 KiB stride, streaming) | all pass | 7 of 7 passed, on the three L1D builds | `make test` |
-| line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.5% (836 of 840 lines), 97.8% (614 of 628 branches) | `make coverage` |
+| line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.6% (1,012 of 1,016 lines), 98.9% (716 of 724 branches) | `make coverage` |
 | directory pipeline model, two requests and one eviction | no error, every cover hit | no error, every cover hit, 53,416 states | `make model` |
 | directory pipeline model, three requests and no eviction, filling the set | no error, every cover hit | no error, every cover hit, 198,116 states | `make model` |
 | protocol model, two caches, two lines, one snoop-filter way | no error | no error, progress proved, 843,866 states | `make model` |
