@@ -84,6 +84,7 @@ LINE_LOST counted for a line that was not lost   LINE_LOST counts a line that no
 line lost by a reset left out of LINE_LOST       the AttachAck of a reset cache is sent while a line it lost is still uncounted
 unexpected message                               a message arrives in a state that does not expect it, for example an ACK for a line not held for that cache, a snoop response without a snoop, a snoop that overtakes a grant, a read request from a recorded holder or a WriteBackDirty from a recorded sharer
 snoop sent to a detached or reset cache          the home sends a snoop to a port that is not attached
+a detached cache has no snoop to answer          a cache that has taken DetachAck, and so may stop its clock, still has a snoop to answer or an answer that the home has not taken
 slot in use                                      a message is sent into a channel slot that is not empty, or a queue overflows
 deadlock                                         no enabled step changes the state (rumur's stuttering check)
 progress                                         from some reachable state an MSHR, a victim entry, a line lock (a request waiting for the way included), the I/O request, a cache's attach or detach or the count of a lost line can never finish again (rumur ``liveness``)
@@ -116,25 +117,25 @@ The runs below were made with 2 threads on an 8-core machine that was running ot
 ====================================================================== ========= =========== ===== ==============================================================
 Configuration                                                          States    Rules fired Time  Result
 ====================================================================== ========= =========== ===== ==============================================================
-sizes above                                                            843,866   4,028,584   186 s no error, every cover reached, progress proved
-``RESETS`` 1, ``DETACHES`` 1, ``IO_REQUESTS`` 1, ``IDLE_EVICTS`` false 871,978   3,430,789   207 s no error, every cover reached, progress proved
+sizes above                                                            843,866   4,028,584   74 s  no error, every cover reached, progress proved
+``RESETS`` 1, ``DETACHES`` 1, ``IO_REQUESTS`` 1, ``IDLE_EVICTS`` false 841,298   3,310,213   89 s  no error, every cover reached, progress proved
 ``RESETS`` 2, ``IDLE_EVICTS`` false                                    74,080    253,736     6 s   no error, every cover reached, progress proved
 ``RESETS`` 2, ``ADDRESS_COUNT`` 1                                      95,977    386,559     5 s   no error, every cover reached, progress proved
-``CACHE_COUNT`` 3, ``RESETS`` 1, ``IDLE_EVICTS`` false                 304,732   1,299,634   47 s  no error, every cover reached, progress proved
+``CACHE_COUNT`` 3, ``RESETS`` 1, ``IDLE_EVICTS`` false                 304,732   1,299,634   49 s  no error, every cover reached, progress proved
 ``RESETS`` 1                                                           3,857,504 19,504,226  455 s no error, every cover reached, progress proved
-``RESETS`` 1, ``DETACHES`` 1, ``IO_REQUESTS`` 1, ``ADDRESS_COUNT`` 1   3,366,245 15,345,792  312 s no error, every cover reached, progress proved
+``RESETS`` 1, ``DETACHES`` 1, ``IO_REQUESTS`` 1, ``ADDRESS_COUNT`` 1   3,000,213 13,458,972  227 s no error, every cover reached, progress proved
 ``RESETS`` 2, ``DETACHES`` 1, ``IO_REQUESTS`` 1, ``IDLE_EVICTS`` false 2,100,766 8,899,585   252 s no error, every cover reached, progress proved
 ``RESETS`` 1, ``SCRUB_WAITS`` false                                    5,497     16,217      1 s   fails, LINE_LOST counted for a line that was not lost (rule 1)
 ====================================================================== ========= =========== ===== ==============================================================
 
-The first five rows are the runs of ``make model``. The others were run by hand, and the passing ones take four to eight minutes, which is too long for ``make model``. The runs with ``DETACHES``, ``WRITE_DEPTH`` or ``IO_REQUESTS`` set to 1 alone at the other sizes above have not been repeated since back-invalidation and the reset handling changed, so they are not results of this model.
+The first five rows are the runs of ``make model``. The others were run by hand, and the passing ones take four to eight minutes, which is too long for ``make model``. The first five rows and the one-line Detach row were run again after the DetachAck rule (rule 15) was added. The ``RESETS`` 1 row and the row with two resets and Detach were not, so they are results of the model before that rule. The runs with ``DETACHES``, ``WRITE_DEPTH`` or ``IO_REQUESTS`` set to 1 alone at the other sizes above have not been repeated since back-invalidation and the reset handling changed, so they are not results of this model.
 
 The sizes above gave 748,490 states while a request that found the way taken waited outside until the other line was unlocked. Such a request is now admitted and waits in its slot, as the interface specification describes. With the old admission rule the present model still gives 748,490 states, so the reset handling adds no state at these sizes and the new states are those of the waiting requests.
 
 Rules the specification must state
 ----------------------------------
 
-The following rules are left open by the home node architecture and the interface specification, and were decided for the model. Rules 1 and 3 were found as counterexamples (rule 1 by three different traces) and are needed for the checks to pass. Rule 2 follows from rule 1.
+The following rules are left open by the home node architecture and the interface specification, and were decided for the model. Rules 1, 3 and 15 were found as counterexamples (rule 1 by three different traces) and are needed for the checks to pass. Rule 2 follows from rule 1.
 
 #. A scrub of a port treats a directory entry only while its line is unlocked, as a lookup does. A scrub that removed a cache's record ahead of that cache's queued WriteBackDirty made the home discard the writeback. A scrub that ran while a back-invalidation held the reset owner's InvalidData counted the line in LINE_LOST, although the slot writes that data to memory. Had the slot finished first, the line would not have been counted, so the count depended on the order. The same scrub after a plain Detach counted a line with no reset at all. Set ``SCRUB_WAITS`` to false to see the second trace.
 #. A rejoin after Detach runs its scrub only after the port's queued evictions and outstanding snoop responses have been applied. This follows from rule 1.
@@ -150,6 +151,7 @@ The following rules are left open by the home node architecture and the interfac
 #. A detached cache's presence bits are masked, and a lookup that still finds a detached cache recorded is an error. Its records are gone by then, because its evictions are applied before any lookup of their lines.
 #. A WriteUnique clears the whole entry of its line, masked records included, and a full WriteUnique needs no memory read even after the line was lost.
 #. An endpoint reset frees a grant waiting for the reset cache's ACK at once. A transaction whose requester is reset finishes its snoops, writes any data it holds as the only dirty copy and records nothing. The reset cache sends Attach only once all of them have ended.
+#. DetachAck is sent only once the home has taken the answer of every snoop to that cache that was sent before the Detach took effect. When the DetachAck was sent at once, a snoop of a transaction that had looked up the line before the cache's EvictClean was applied reached the cache after it had detached, which may then stop its clock with the snoop unanswered.
 
 The RTL meets rule 1 with a barrier rather than a lock check per entry. The scrub of a cache starts only once its eviction queue is empty and every transaction that was in a slot when its Attach reached the head of the header FIFO has ended. Transactions admitted later see the cache masked, so they never snoop it and never hold its data, and a lost line that such a transaction handles is counted by whichever of its delta and the scrub clears the owner's presence bit first.
 

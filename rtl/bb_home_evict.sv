@@ -168,8 +168,10 @@ module bb_home_evict
               && !scrub_blocks[cache];
         end
         EVMSG_EVICT_CLEAN: head_go[cache] = queue_free[cache] && !scrub_blocks[cache];
-        // DetachAck waits for the answer of a snoop sent before the cache was marked detached
-        EVMSG_DETACH: head_go[cache] = !eng_evict_snoop_busy_i[cache];
+        // Send DetachAck only once the cache is marked detached and its sequencer is idle. The
+        // sequencer can still issue a snoop in the cycle the Detach reaches the head, and that
+        // snoop shows as busy only from the next cycle.
+        EVMSG_DETACH: head_go[cache] = detached_q[cache] && !eng_evict_snoop_busy_i[cache];
         EVMSG_ATTACH: head_go[cache] = !recorded_q[cache] || walk_done_q[cache];
       endcase
       fifo_pop[cache] = (fifo_count_q[cache] != '0) && !cport_reset_i[cache]

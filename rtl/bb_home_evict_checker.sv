@@ -39,6 +39,7 @@ module bb_home_evict_checker
     input logic       [$clog2(EVQ_ENTRIES+1):0]                                 clean_backlog_q,
 
     input logic       [CACHES-1:0] detached_q,
+    input logic       [CACHES-1:0] eng_evict_snoop_busy_i,
     input logic       [CACHES-1:0] lost_q,
     input logic       [CACHES-1:0] recorded_q,
     input logic       [CACHES-1:0] walk_done_q,
@@ -108,6 +109,17 @@ module bb_home_evict_checker
     a_walk_done_scrubbing :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         walk_done_q[cache] |-> evict_scrubbing_o[cache]);
+
+    // Check that DetachAck leaves only once no snoop to the cache can be open, queued or issued
+    a_detach_ack_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (evict_cport_dat_valid_o[cache] && (evict_cport_dat_o[cache].msg == DAT_DETACH_ACK))
+        |-> detached_q[cache] && !eng_evict_snoop_busy_i[cache]);
+
+    a_detached_until_attach :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        detached_q[cache] && !(evict_cport_dat_valid_o[cache]
+        && (evict_cport_dat_o[cache].msg == DAT_ATTACH_ACK)) |=> detached_q[cache]);
 
     // Check that a cache with lost lines stays detached
     a_lost_detached :

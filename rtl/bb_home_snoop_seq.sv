@@ -61,6 +61,9 @@ module bb_home_snoop_seq
   srsp_flit_t               fixed;
   logic                     misfit;
 
+  // Report an open or queued snoop, from flops only
+  // A snoop issued straight from the enqueue shows here from the next cycle, so the eviction
+  // path also waits for the cache to be marked detached.
   assign busy_o      = open_q || (count_q != '0);
 
   // Serve the oldest waiting slot, or a new one straight away

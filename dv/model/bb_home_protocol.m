@@ -992,8 +992,9 @@ ruleset c: Cache do
     evictQueue[c][EVICT_DEPTH - 1].kind := NoEviction;
   end;
 
+  -- DetachAck waits for the answer of a snoop that crossed the Detach
   rule "home detach"
-    powerRequest[c] = Detach
+    powerRequest[c] = Detach & !SnoopOutstanding(c)
   ==>
   begin
     assert port[c] = PortAttached "Detach from a port that is not attached";
@@ -1627,6 +1628,13 @@ invariant "data in flight is the latest value"
       end
       & ((transaction[a].phase != TxIdle & transaction[a].phase != TxHold & transaction[a].dataValid)
          -> transaction[a].data = latest[a]))
+  end;
+
+-- Check that a cache may stop its clock once detached
+invariant "a detached cache has no snoop to answer"
+  forall c: Cache do
+    power[c] = CacheDetached
+    -> (snoop[c].kind = NoSnoop & response[c].kind = NoResponse & !SnoopOutstanding(c))
   end;
 
 invariant "a recorded owner is the only holder"
