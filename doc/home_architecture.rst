@@ -92,6 +92,8 @@ Transaction slots
 
 Each of the 8 slots holds one request, a 64-byte line buffer with a valid bit per beat, a written-byte mask for WriteUnique merges, the lookup result and the responses collected so far. A slot that answers a cache Fill from memory with nothing to merge passes each R beat straight to the requester's DAT queue in the cycle it arrives, once every snoop of the slot has been answered and its delta pushed, and sends from the line buffer the beats that could not go then. For each cache, a buffered beat of a Fill that has already started goes before a forwarded beat of another Fill, which then waits in its own line buffer. An older Fill therefore finishes first when an EvictAck has taken one of its cycles, and the cache's miss register is freed as early as possible. Each cache has a snoop sequencer with a queue of the slots that wait to snoop it, so one snoop is outstanding per cache and snoops of one slot to several caches go out in parallel.
 
+A Fill fails on its first R beat with SLVERR or DECERR, even when earlier flits have already left with good data. Every flit that leaves from the cycle of that beat carries ``err`` and zero data, and a buffered beat is held back in that cycle to avoid sending it without ``err``. The failing beat is forwarded like any other unless it is the last flit, which waits in the line buffer. The slot then pushes a delta that removes the requester again and clears the owner if its first delta set it, and the last flit leaves only after that delta has been applied. The slot, and after it the open grant, keep the line from other requests until the ACK, so no lookup sees the requester recorded in between. ReadData, AtomicData and Comp leave only once every beat is in, so they never carry a mixed error.
+
 A slot pushes no delta, no memory write and no post-snoop memory read while an eviction of its line is still queued. A queued eviction is part of the line's state from the cycle it enters the queue, so the slot must see it applied first. The slot sends its Fill or UpgradeGrant only after its delta has been pushed, and engine deltas go ahead of eviction deltas in the snoop filter, so a grant is always recorded before any later eviction of the granted line.
 
 A delta removes a snooped cache only after that cache has started its response. If the delta removed the cache at lookup time, a writeback of the line that the cache sent before it saw the snoop would find the cache no longer recorded and be discarded, although the cache then answers the snoop with Invalid from an empty victim entry.
@@ -103,7 +105,9 @@ The slot holds back the last flit of its answer until its memory write has left 
 Eviction path
 -------------
 
-Each cache has a header FIFO of 8 and an eviction queue of 4. A WriteBackDirty moves from the FIFO into the queue once its eight data flits are in the port's staging buffer, and an EvictClean moves at once. Each gets its EvictAck in the cycle it enters the queue. Queued entries are shown to the request table, the slots and the memory port until their delta has been applied. The queues drain round robin into the snoop filter, one delta per cycle. A WriteBackDirty from a cache that is still recorded then enters the decided-write queue, and one from a cache that is no longer recorded is discarded and its staging freed. A full queue holds its FIFO, so a slow drain holds back REQ credits but never an acknowledgement of a message already taken. A Detach at the head of the FIFO marks its cache detached at once, so its snoop sequencer sends nothing more and answers every waiting snoop Invalid, and the DetachAck leaves once the sequencer has no snoop outstanding.
+Each cache has a header FIFO of 8 and an eviction queue of 4. A WriteBackDirty moves from the FIFO into the queue once its eight data flits are in the port's staging buffer, and an EvictClean moves at once. Each gets its EvictAck in the cycle it enters the queue. Queued entries are shown to the request table, the slots and the memory port until their delta has been applied. The queues drain round robin into the snoop filter, one delta per cycle. A WriteBackDirty from a cache that is still recorded then enters the decided-write queue, and one from a cache that is no longer recorded is discarded and its staging freed. A full queue holds its FIFO, so a slow drain holds back REQ credits but never an acknowledgement of a message already taken.
+
+A Detach that reaches the head of the FIFO marks its cache detached at the end of that cycle. From the next cycle the cache's snoop sequencer sends nothing more and answers every waiting snoop Invalid. In the cycle the Detach reaches the head, the sequencer can still send a snoop that a slot hands it directly, and that snoop shows as busy only from the next cycle. The DetachAck therefore waits until the cache is marked detached and its sequencer has no snoop open or queued, so the answer to a snoop that crossed the Detach always arrives first. With an empty FIFO, the Detach flit valid at the input in cycle 0 is registered by the port in cycle 1 and is at the head in cycle 2, so the last snoop to that cache can leave in cycle 3.
 
 Back-invalidation
 -----------------

@@ -45,6 +45,9 @@ module bb_home_engine_checker
     input logic                                          eng_mem_write_valid_o,
     input mem_write_t                                    eng_mem_write_o,
     input logic                                          eng_regs_busy_o,
+    input cache_mask_t                                   eng_evict_snoop_busy_o,
+    input logic                                          mem_eng_rdata_valid_i,
+    input mem_rdata_t                                    mem_eng_rdata_i,
     input slot_mask_t                                    slot_busy,
     input line_addr_t      [      SLOTS-1:0]             slot_line,
     input logic            [      SLOTS-1:0][CACHES-1:0] slot_snp_req,
@@ -61,6 +64,7 @@ module bb_home_engine_checker
     input cache_id_t       [      SLOTS-1:0]             slot_cache,
     input slot_mask_t                                    slot_line_lost,
     input slot_mask_t                                    slot_fwd_taken,
+    input dat_flit_t       [      SLOTS-1:0]             slot_fwd,
     input slot_mask_t                                    slot_io_grant,
     input slot_mask_t                                    slot_delta_grant,
     input slot_mask_t                                    slot_write_grant,
@@ -96,12 +100,15 @@ module bb_home_engine_checker
   port_id_t    [ SLOTS-1:0] port_q;
   int unsigned              age_q             [SLOTS];
   logic                     progress;
+  slot_mask_t               read_failed_q;
+  slot_mask_t               requester_added_q;
+  slot_mask_t               requester_owner_q;
 
   // Payload fields that no property reads
   wire                      unused_payload;
   assign unused_payload = ^{tbl_eng_admit_i, eng_cport_snp_o, eng_mem_write_o.slot,
                             eng_mem_write_o.cache, eng_mem_write_o.line, dir_eng_lookup_i.way,
-                            dir_eng_lookup_i.hit, slot_delta};
+                            dir_eng_lookup_i.hit, slot_delta, mem_eng_rdata_i};
 
   function automatic slot_mask_t taken_by_cache(cache_id_t cache);
     slot_mask_t taken;
@@ -188,6 +195,42 @@ module bb_home_engine_checker
     end
   end
 
+  // Track failed reads and the requester's record, as left by each slot's own deltas
+  for (genvar s = 0; s < SLOTS; s++) begin : g_record
+    cache_id_t requester;
+
+    assign requester = port_q[s][CACHE_W-1:0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_failed_q[s]     <= 1'b0;
+        requester_added_q[s] <= 1'b0;
+        requester_owner_q[s] <= 1'b0;
+      end else if (tbl_eng_admit_valid_i && (tbl_eng_admit_i.slot == slot_id_t'(s))) begin
+        read_failed_q[s]     <= 1'b0;
+        requester_added_q[s] <= 1'b0;
+        requester_owner_q[s] <= 1'b0;
+      end else begin
+        if (mem_eng_rdata_valid_i && (mem_eng_rdata_i.slot == slot_id_t'(s)) &&
+            mem_eng_rdata_i.err) begin
+          read_failed_q[s] <= 1'b1;
+        end
+        if (slot_delta_grant[s]) begin
+          if (slot_delta[s].add[requester]) begin
+            requester_added_q[s] <= 1'b1;
+          end else if (slot_delta[s].remove[requester]) begin
+            requester_added_q[s] <= 1'b0;
+          end
+          if (slot_delta[s].owner_op == OWNER_SET) begin
+            requester_owner_q[s] <= 1'b1;
+          end else if (slot_delta[s].owner_op == OWNER_CLEAR) begin
+            requester_owner_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CACHES; c++) begin : g_cache
     // One snoop at a time, sent only with a credit to a linked, attached cache
     a_snoop_ready :
@@ -195,6 +238,10 @@ module bb_home_engine_checker
                      cport_eng_snp_ready_i[c] && !cport_reset_i[c] && !evict_eng_detached_i[c]);
     a_one_snoop :
     assert property (eng_cport_snp_valid_o[c] |-> !snoop_open_q[c]);
+
+    // The eviction path sees a sent snoop as busy from the next cycle until its answer
+    a_snoop_busy :
+    assert property (snoop_open_q[c] |-> eng_evict_snoop_busy_o[c]);
 
     // DAT flits only with room in the port queue, and none to a cache reset since the request
     a_dat_ready :
@@ -305,6 +352,26 @@ module bb_home_engine_checker
       end
     end
 
+    // After a failed R beat every flit of the Fill has err and no data, from that cycle on
+    logic read_failed;
+
+    assign read_failed = read_failed_q[s] || (mem_eng_rdata_valid_i && mem_eng_rdata_i.err &&
+                                              (mem_eng_rdata_i.slot == slot_id_t'(s)));
+
+    a_failed_fwd_err :
+    assert property (slot_fwd_taken[s] && read_failed |->
+                     slot_fwd[s].err && (slot_fwd[s].data == '0));
+    a_failed_fill_err :
+    assert property (slot_dat_grant[s] && (slot_dat[s].msg == DAT_FILL) && read_failed |->
+                     slot_dat[s].err && (slot_dat[s].data == '0));
+
+    // A Fill that failed leaves no copy of the requester in the snoop filter when it ends
+    a_failed_fill_unrecorded :
+    assert property (eng_tbl_slot_done_o[s] && read_failed_q[s] &&
+                     ((kind_q[s] == KIND_READ_SHARED) || (kind_q[s] == KIND_READ_UNIQUE) ||
+                      (kind_q[s] == KIND_UPGRADE)) |->
+                     !requester_added_q[s] && !requester_owner_q[s]);
+
     // A snoop request stays until its sequencer takes it
     for (genvar c = 0; c < CACHES; c++) begin : g_request
       a_taken_asked :
@@ -404,6 +471,9 @@ bind bb_home_engine bb_home_engine_checker u_engine_checker (
     .eng_mem_write_valid_o   (eng_mem_write_valid_o),
     .eng_mem_write_o         (eng_mem_write_o),
     .eng_regs_busy_o         (eng_regs_busy_o),
+    .eng_evict_snoop_busy_o  (eng_evict_snoop_busy_o),
+    .mem_eng_rdata_valid_i   (mem_eng_rdata_valid_i),
+    .mem_eng_rdata_i         (mem_eng_rdata_i),
     .slot_busy               (slot_busy),
     .slot_line               (slot_line),
     .slot_snp_req            (slot_snp_req),
@@ -420,6 +490,7 @@ bind bb_home_engine bb_home_engine_checker u_engine_checker (
     .slot_cache              (slot_cache),
     .slot_line_lost          (slot_line_lost),
     .slot_fwd_taken          (slot_fwd_taken),
+    .slot_fwd                (slot_fwd),
     .slot_io_grant           (slot_io_grant),
     .slot_delta_grant        (slot_delta_grant),
     .slot_write_grant        (slot_write_grant),

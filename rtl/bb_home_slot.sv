@@ -237,7 +237,7 @@ module bb_home_slot
   logic                     answer_ack;
   logic                     answer_taken;
   logic                     fwd_err;
-  logic                     first_error;
+  logic                     fill_error;
   logic                     done;
   logic                     answer_sent_q;
   logic                     late_drop;
@@ -402,11 +402,9 @@ module bb_home_slot
     end
   end
 
-  // A Fill takes the errors of the R beats that arrive before its first flit leaves, and keeps
-  // that error for every flit, so all its flits agree. A streamed Fill sends its first flit with
-  // the first beat, so only that beat's error counts there.
-  assign first_error = rdata_valid_i && rdata_i.err && !err_q && (answer_q == ANS_FILL) &&
-                       (sent_q == '0);
+  // Fail the Fill on its first R beat with an error, also after it has started to stream. Every
+  // flit from that cycle on carries err and zero data, and the requester is taken out again.
+  assign fill_error   = rdata_valid_i && rdata_i.err && !err_q && (answer_q == ANS_FILL);
 
   assign answer_taken = dat_grant_i || dat_drop_i || io_grant_i || io_drop_i;
 
@@ -632,13 +630,13 @@ module bb_home_slot
       if (rdata_i.last) begin
         read_wait_d = 1'b0;
       end
-      if ((answer_q != ANS_FILL) || (sent_q == '0)) begin
-        err_d = err_q || rdata_i.err;
-      end
+      err_d = err_q || rdata_i.err;
     end
 
     // Leave the requester out of the directory after an error fill
-    if (first_error) begin
+    // A Fill that has started has already pushed its delta, so a second delta removes the
+    // requester. The open grant holds the line until the ACK, so nobody sees the interim record.
+    if (fill_error) begin
       delta_req_d = 1'b1;
       if (delta_req_q && !delta_grant_i) begin
         remove_d = remove_q | requester_q;
@@ -922,7 +920,7 @@ module bb_home_slot
     dat_o.err   = err_q;
     case (answer_q)
       ANS_FILL: begin
-        dat_req_o  = fill_open && (fill_ready != '0) && (!last_flit || tail_clear) && !first_error;
+        dat_req_o  = fill_open && (fill_ready != '0) && (!last_flit || tail_clear) && !fill_error;
         dat_o.msg  = DAT_FILL;
         dat_o.beat = fill_beat;
         dat_o.data = err_q ? '0 : buffer_q[fill_beat];
@@ -947,11 +945,13 @@ module bb_home_slot
   assign dat_started_o = (answer_q == ANS_FILL) && (sent_q != '0);
 
   // Fill beat straight from the R channel
-  assign fwd_err = (sent_q == '0) ? (err_q || rdata_i.err) : err_q;
+  // A failing last beat waits in the line buffer, because the delta that removes the requester
+  // must be applied before the last flit leaves.
+  assign fwd_err = err_q || rdata_i.err;
 
   always_comb begin
     fwd_valid_o = rdata_valid_i && (answer_q == ANS_FILL) && fill_open && !snoop_data_q &&
-                  (!last_flit || tail_clear) && !gone_q;
+                  (!last_flit || (tail_clear && !fill_error)) && !gone_q;
     fwd_o = '0;
     fwd_o.msg = DAT_FILL;
     fwd_o.txn = txn_q;

@@ -13,6 +13,10 @@ localparam int unsigned TXN_VICTIM = 8;
 localparam int unsigned VICTIMS = 4;
 localparam txn_id_t TXN_POWER = 4'd12;
 
+// A Detach takes effect when it reaches the head of its port's header queue, so a snoop can
+// still arrive this many cycles after the Detach flit
+localparam int unsigned DETACH_SNOOP_CYCLES = 3;
+
 class cache_op;
   cache_op_e       kind;
   line_addr_t      line;
@@ -30,6 +34,7 @@ class cache_op;
   bit              upgrade_lost;
   bit [63:0]       old_value;
   bit [511:0]      fill_data;
+  longint unsigned start_at;
   longint unsigned sent_at;
   longint unsigned finished_at;
 endclass
@@ -129,6 +134,8 @@ class cache_agent;
   longint unsigned      detach_sent_at;
   longint unsigned      detach_ack_at;
   int unsigned          snoops_crossing_detach;
+  longint unsigned      last_snoop_at;
+  longint unsigned      last_evict_ack_at;
 
   // Transactions
   mshr_entry            mshrs[CACHE_TXNS];
@@ -159,6 +166,7 @@ class cache_agent;
   int                   preferred_txns[$];
   longint unsigned      ack_held_until;
   bit                   hold_snoops;
+  int unsigned          detach_gap;
 
   // Endpoint reset: requested by a test, or due once a WriteBackDirty has sent cut_flits flits
   int unsigned          reset_countdown;
@@ -417,8 +425,8 @@ class cache_agent;
     tb_log::check(!detached, $sformatf("cache %0d: snoop of %h after DetachAck", port, flit.line));
     if (power_busy && power_op != null && power_op.kind == OP_DETACH && power_op.sent_request) begin
       snoops_crossing_detach++;
-      tb_log::check(now <= detach_sent_at + 1, $sformatf("cache %0d: snoop of %h %0d cycles after its Detach",
-                    port, flit.line, now - detach_sent_at));
+      tb_log::check(now <= detach_sent_at + DETACH_SNOOP_CYCLES, $sformatf(
+                    "cache %0d: snoop of %h %0d cycles after its Detach", port, flit.line, now - detach_sent_at));
     end
     record = new();
     record.cache = port;
@@ -426,6 +434,7 @@ class cache_agent;
     record.line = flit.line;
     record.arrival = now;
     snoops.push_back(record);
+    last_snoop_at = now;
     if (snoop_active) return;
     snoop = record;
     snoop_active = 1'b1;
@@ -529,14 +538,19 @@ class cache_agent;
       tb_log::check(entry.msg != REQ_UPGRADE || entry.lost, $sformatf(
                     "cache %0d: Fill for an Upgrade of %h whose line no snoop invalidated", port, entry.line));
       entry.state = flit.state;
-      entry.err = flit.err;
+      entry.err = 1'b0;
       if (!open_grants.exists(entry.line)) open_grants[entry.line] = 0;
       open_grants[entry.line]++;
     end
     tb_log::check(!entry.beats[flit.beat], $sformatf("cache %0d: Fill txn %0d beat %0d twice", port,
                   flit.txn, flit.beat));
-    tb_log::check(flit.state == entry.state && flit.err == entry.err, $sformatf(
-                  "cache %0d: Fill txn %0d flits disagree on state or err", port, flit.txn));
+    tb_log::check(flit.state == entry.state, $sformatf("cache %0d: Fill txn %0d flits disagree on state", port,
+                  flit.txn));
+
+    // A flit with err shows that the read failed before it left, so every later flit has err too
+    tb_log::check(flit.err || !entry.err, $sformatf("cache %0d: Fill txn %0d beat %0d without err after a flit with err",
+                  port, flit.txn, flit.beat));
+    entry.err |= flit.err;
     tb_log::check(!flit.err || flit.data == 0, $sformatf("cache %0d: error Fill txn %0d with data", port,
                   flit.txn));
     entry.beats[flit.beat] = 1'b1;
@@ -647,6 +661,7 @@ class cache_agent;
                   "cache %0d: EvictAck of %h %0d cycles after the last flit", port, victim.line, latency));
     if (latency > evict_ack_worst) evict_ack_worst = latency;
     evict_acks++;
+    last_evict_ack_at = now;
     victim.busy = 1'b0;
     if (victim.op != null) finish_op(victim.op, now);
   endfunction
@@ -659,6 +674,8 @@ class cache_agent;
       tb_log::fail($sformatf("cache %0d: unexpected %s txn %0d", port, flit.msg.name(), flit.txn));
       return;
     end
+    tb_log::check(!(detach && last_snoop_at == now && snoops.size() != 0), $sformatf(
+                  "cache %0d: DetachAck in the cycle of the SNP of %h", port, snoops.size() != 0 ? snoops[$].line : '0));
     tb_log::check(!(detach && snoop_active), $sformatf(
                   "cache %0d: DetachAck while the snoop of %h is unanswered", port, snoop_active ? snoop.line : '0));
     power_busy = 1'b0;
@@ -742,6 +759,7 @@ class cache_agent;
   // Start an operation; 0 when it has to wait
   function bit start_op(cache_op op, longint unsigned now);
     moesi_e current;
+    if (now < op.start_at) return 1'b0;
     if (op.kind == OP_DETACH || op.kind == OP_ATTACH) return start_power(op, now);
     if (!attached || line_busy(op.line)) return 1'b0;
     current = line_state(op.line);
@@ -885,6 +903,7 @@ class cache_agent;
     req_flit_t  flit;
     if (power_busy) return 1'b0;
     if (op.kind == OP_DETACH) begin
+      if (evict_acks != 0 && now < last_evict_ack_at + detach_gap) return 1'b0;
       foreach (mshrs[i]) if (mshrs[i].busy) return 1'b0;
       foreach (victims[i]) if (victims[i].busy) return 1'b0;
       if (acks.size() != 0 || valid_lines() != 0 || req_queue.size() != 0 || req_current != null)

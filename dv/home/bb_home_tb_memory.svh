@@ -6,6 +6,9 @@ class read_burst;
   bit [511:0]      data;
   bit [1:0]        resp;
   bit [7:0]        error_beats;
+  int unsigned     error_gap;
+  bit              gap_taken;
+  bit              error_sent;
   longint unsigned ready_at;
   longint unsigned accepted;
   int unsigned     beat;
@@ -26,6 +29,7 @@ class error_range;
   line_addr_t last;
   bit [1:0]   resp;
   bit [7:0]   beats = 8'hFF;
+  int unsigned gap;
 endclass
 
 class axi_memory;
@@ -57,6 +61,7 @@ class axi_memory;
   longint unsigned      write_cycles[$];
   line_addr_t           write_lines[$];
   longint unsigned      ar_valid_since;
+  longint unsigned      first_error_at[line_addr_t];
 
   // Directed-test hooks
   bit                   w_hold;
@@ -83,10 +88,11 @@ class axi_memory;
     read_errors.push_back(range);
   endfunction
 
-  // Fail only the R beats whose bits are set in the mask
-  function void add_read_error_beats(line_addr_t line, bit [7:0] beats, bit [1:0] resp);
+  // Fail only the R beats whose bits are set in the mask, and idle for gap cycles before the first
+  function void add_read_error_beats(line_addr_t line, bit [7:0] beats, bit [1:0] resp, int unsigned gap = 0);
     add_read_error(line, line, resp);
     read_errors[$].beats = beats;
+    read_errors[$].gap = gap;
   endfunction
 
   function void add_write_error(line_addr_t first, line_addr_t last, bit [1:0] resp);
@@ -106,6 +112,11 @@ class axi_memory;
   function bit [7:0] error_beats(error_range ranges[$], line_addr_t line);
     foreach (ranges[i]) if (line >= ranges[i].first && line <= ranges[i].last) return ranges[i].beats;
     return 8'h00;
+  endfunction
+
+  function int unsigned error_gap(error_range ranges[$], line_addr_t line);
+    foreach (ranges[i]) if (line >= ranges[i].first && line <= ranges[i].last) return ranges[i].gap;
+    return 0;
   endfunction
 
   // Value driven on a failed R beat
@@ -203,6 +214,7 @@ class axi_memory;
       burst.data = read_line(line);
       burst.resp = response(read_errors, line);
       burst.error_beats = burst.resp == AXI_RESP_OKAY ? 8'h00 : error_beats(read_errors, line);
+      burst.error_gap = error_gap(read_errors, line);
       burst.accepted = now;
       burst.ready_at = now + rng.range(cfg.read_latency_min, cfg.read_latency_max);
       reads.push_back(burst);
@@ -311,7 +323,19 @@ class axi_memory;
       end
       if (ready.size() != 0) r_current = ready[rng.below(ready.size())];
     end
-    if (r_current != null && !(r_current.beat != 0 && rng.chance(cfg.r_idle_percent))) begin
+
+    // Hold the burst before its first failed beat, so that the flits of earlier beats leave first
+    if (r_current != null && r_current.error_beats[r_current.beat] && !r_current.gap_taken &&
+        r_current.error_gap != 0) begin
+      r_current.gap_taken = 1'b1;
+      r_current.ready_at = now + r_current.error_gap;
+    end
+    if (r_current != null && now >= r_current.ready_at &&
+        !(r_current.beat != 0 && rng.chance(cfg.r_idle_percent))) begin
+      if (r_current.error_beats[r_current.beat] && !r_current.error_sent) begin
+        r_current.error_sent = 1'b1;
+        first_error_at[r_current.line] = now;
+      end
       r_beat_cycles.push_back(now);
       r_beat_ids.push_back(r_current.id);
       r_beat_index.push_back(dword_t'(r_current.beat));

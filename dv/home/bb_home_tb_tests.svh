@@ -75,6 +75,8 @@ class test_runner;
       "read_error_beat": read_error_beat();
       "read_error_late_buffered": read_error_late_buffered();
       "detach_snoop_cross": detach_snoop_cross();
+      "detach_ack_snoop_race": detach_ack_snoop_race();
+      "read_error_late_streamed": read_error_late_streamed();
       "back_invalidate_stride": back_invalidate_stride();
       "endpoint_reset_owner_lost": endpoint_reset_owner_lost();
       "endpoint_reset_queued_snoops": endpoint_reset_queued_snoops();
@@ -1505,7 +1507,6 @@ class test_runner;
     cache_op         result;
     longint unsigned start;
     int              from;
-    bit [511:0]      expected;
 
     // Fail beat 0 of a streamed Fill
     tb_log::info("streamed Fill, SLVERR on beat 0");
@@ -1525,27 +1526,23 @@ class test_runner;
                   "ReadUnique after an error Fill: err %0d, %0d snoops to the failed requester", result.err,
                   snoops_of(0, line, start)));
 
-    // Fail beat 5 of a streamed Fill, which goes out with the data as read and without err
+    // Fail beat 5 of a streamed Fill, whose flits carry err from the failed beat on
     tb_log::info("streamed Fill, SLVERR on beat 5");
     line = fresh_line();
     env.memory.add_read_error_beats(line, 8'h20, AXI_RESP_SLVERR);
-    expected = env.memory.read_line(line);
-    expected[5*64+:64] = axi_memory::error_data(5);
-    env.caches[0].expected_fill[line] = expected;
     from = env.caches[0].dat_log.size();
     do_op(0, OP_LOAD, line, result);
-    env.caches[0].expected_fill.delete(line);
-    tb_log::check(!result.err && result.granted == ST_E && result.fill_data == expected, $sformatf(
-                  "SLVERR on beat 5: err %0d, granted %s, data %s", result.err, state_name(result.granted),
-                  result.fill_data == expected ? "as read" : "not as read"));
-    check_fill_flits(0, from, 1'b0, "SLVERR on beat 5");
+    tb_log::check(result.err && env.caches[0].line_state(line) == ST_I, $sformatf(
+                  "SLVERR on beat 5: err %0d, cache 0 holds %s", result.err,
+                  state_name(env.caches[0].line_state(line))));
+    void'(check_late_error_fill(0, from, line, "SLVERR on beat 5"));
     expect_mem_read_error("SLVERR on beat 5");
     env.memory.read_errors.delete();
     start = env.now;
     do_op(1, OP_STORE, line, result);
-    tb_log::check(!result.err && snoops_of(0, line, start) == 1, $sformatf(
-                  "ReadUnique after a Fill with a late SLVERR: err %0d, %0d snoops to the holder", result.err,
-                  snoops_of(0, line, start)));
+    tb_log::check(!result.err && snoops_of(0, line, start) == 0, $sformatf(
+                  "ReadUnique after a Fill with a late SLVERR: err %0d, %0d snoops to the failed requester",
+                  result.err, snoops_of(0, line, start)));
 
     // Fail beat 0 of a Fill held in the line buffer until the sharers answer
     buffered_error_fill(1'b0);
@@ -1602,7 +1599,7 @@ class test_runner;
   endtask
 
   // SLVERR on beat 5 of a Fill sent from the line buffer. Every beat is in before the first
-  // flit leaves, so the streaming exception of the Memory port section does not apply.
+  // flit leaves, so every flit carries err.
   task read_error_late_buffered();
     buffered_error_fill(1'b1);
     env.drain_and_check();
@@ -1669,5 +1666,6 @@ class test_runner;
   endtask
 
   `include "bb_home_tb_endpoint_tests.svh"
+  `include "bb_home_tb_window_tests.svh"
   `include "bb_home_tb_plan_tests.svh"
 endclass

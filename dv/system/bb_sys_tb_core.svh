@@ -15,6 +15,8 @@ class core_access;
   bit              done;
   data_t           rsp_data;
   bit              rsp_err;
+  bit              err_allowed;
+  bit              err_required;
   int              names[8];
   bit              named;
   string           label;
@@ -67,6 +69,7 @@ class core_model;
   int unsigned           sc_success;
   int unsigned           sc_failure;
   int unsigned           dropped;
+  int unsigned           errors_expected;
 
   function new(int index, virtual bb_sys_core_if vif, sys_config cfg, tb_rng rng, sys_checker coherence);
     this.index = index;
@@ -245,10 +248,14 @@ class core_model;
     bit atomic;
     atomic = coherence.is_atomic(access.addr);
     if (access.has_response() && access.rsp_err) begin
-      tb_log::fail($sformatf("%s: unexpected error response", where(access)));
+      if (access.err_allowed) errors_expected++;
+      else tb_log::fail($sformatf("%s: unexpected error response", where(access)));
       if (access.op == OP_SC) drop_names(access);
       return;
     end
+    tb_log::check(!access.err_required, $sformatf("%s: answered %h without err, expected an error response",
+                  where(access), access.rsp_data));
+    if (access.err_required) return;
     case (access.op)
       OP_STORE:
         for (int i = 0; i < 8; i++)

@@ -32,6 +32,7 @@ class link_monitor;
   int unsigned           upgrades;
   int unsigned           evictions;
   int unsigned           atomics;
+  int unsigned           line_reads[line_addr_t];
 
   // Fill figures
   bit                    record_fills;
@@ -111,7 +112,11 @@ class link_monitor;
       tb_log::check(vif.req.txn <= 12, $sformatf("%s: REQ %s with txn %0d", name(), vif.req.msg.name(),
                     vif.req.txn));
       case (vif.req.msg)
-        REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE: txn_line[vif.req.txn] = vif.req.addr[39:6];
+        REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE: begin
+          txn_line[vif.req.txn] = vif.req.addr[39:6];
+          if (!line_reads.exists(vif.req.addr[39:6])) line_reads[vif.req.addr[39:6]] = 0;
+          line_reads[vif.req.addr[39:6]]++;
+        end
         REQ_WRITEBACK_DIRTY: begin
           evictions++;
           writeback_line = vif.req.addr[39:6];

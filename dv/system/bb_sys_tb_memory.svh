@@ -4,6 +4,9 @@ class read_burst;
   axi_id_t         id;
   line_addr_t      line;
   bit [511:0]      data;
+  bit [7:0]        error_beats;
+  bit [1:0]        error_resp;
+  bit              gap_taken;
   longint unsigned ready_at;
   int unsigned     beat;
 endclass
@@ -29,8 +32,14 @@ class axi_memory;
   read_burst             r_current;
   bit                    home_up;
 
+  // Directed-test hooks: R beats that fail, and idle cycles before the first of them
+  bit [7:0]              error_beats[line_addr_t];
+  bit [1:0]              error_resp[line_addr_t];
+  int unsigned           error_gap;
+
   // Statistics
   int unsigned           read_bursts;
+  int unsigned           read_error_bursts;
   int unsigned           write_bursts;
   longint unsigned       r_beats;
 
@@ -42,6 +51,12 @@ class axi_memory;
 
   function bit [511:0] read_line(line_addr_t line);
     return memory.exists(line) ? memory[line] : value_names::initial_line(line);
+  endfunction
+
+  // Fail the R beats of a line whose bits are set in the mask
+  function void add_read_error(line_addr_t line, bit [7:0] beats, bit [1:0] resp);
+    error_beats[line] = beats;
+    error_resp[line] = resp;
   endfunction
 
   function bit idle();
@@ -116,6 +131,11 @@ class axi_memory;
       burst.line = line;
       burst.data = read_line(line);
       burst.ready_at = now + rng.range(cfg.read_latency_min, cfg.read_latency_max);
+      if (error_beats.exists(line)) begin
+        burst.error_beats = error_beats[line];
+        burst.error_resp = error_resp[line];
+        read_error_bursts++;
+      end
       reads.push_back(burst);
       read_bursts++;
       tb_log::trace($sformatf("AR id %0d line %h", burst.id, line));
@@ -201,11 +221,20 @@ class axi_memory;
       end
       if (ready.size() != 0) r_current = ready[rng.below(ready.size())];
     end
-    if (r_current != null && !(r_current.beat != 0 && rng.chance(cfg.r_idle_percent))) begin
+
+    // Hold the burst before its first failed beat, so that the earlier beats reach the cache first
+    if (r_current != null && r_current.error_beats[r_current.beat] && !r_current.gap_taken) begin
+      r_current.gap_taken = 1'b1;
+      r_current.ready_at = now + error_gap;
+    end
+    if (r_current != null && now >= r_current.ready_at &&
+        !(r_current.beat != 0 && rng.chance(cfg.r_idle_percent))) begin
+      bit failed;
+      failed = r_current.error_beats[r_current.beat];
       vif.r_valid = 1'b1;
       vif.r.id = r_current.id;
-      vif.r.data = r_current.data[r_current.beat*64+:64];
-      vif.r.resp = AXI_RESP_OKAY;
+      vif.r.data = failed ? 64'hDEAD_0000_0000_0000 | 64'(r_current.beat) : r_current.data[r_current.beat*64+:64];
+      vif.r.resp = failed ? r_current.error_resp : AXI_RESP_OKAY;
       vif.r.last = r_current.beat == DWORDS - 1;
     end
 

@@ -10,6 +10,7 @@ localparam bit [31:0] L1D_DETACHED = 32'h10;
 localparam bit [31:0] L1D_CMD_FLUSH = 32'h1;
 localparam bit [31:0] L1D_CMD_POWER_DOWN = 32'h2;
 localparam bit [31:0] L1D_CMD_ATTACH = 32'h4;
+localparam bit [31:0] L1D_FILL_ERROR = 32'h10;
 
 localparam bit [11:0] HOME_STATUS = 12'h008;
 localparam bit [11:0] HOME_ERROR = 12'h010;
@@ -18,6 +19,7 @@ localparam bit [11:0] HOME_COUNT = 12'h100;
 localparam int unsigned HOME_DETACHED_SHIFT = 4;
 localparam bit [31:0] HOME_READY = 32'h1_0000;
 localparam bit [31:0] HOME_BUSY = 32'h2_0000;
+localparam bit [31:0] HOME_ERROR_MEM_READ = 32'h2;
 localparam bit [31:0] HOME_ERROR_LINE_LOST = 32'h8;
 localparam int unsigned COUNT_BACK_INVALIDATE = 10;
 localparam int unsigned COUNT_LINE_LOST = 14;
@@ -53,6 +55,7 @@ class sys_test_runner;
       "sys_l1d_reset": sys_l1d_reset();
       "sys_set_conflict": sys_set_conflict();
       "sys_stream": sys_stream();
+      "sys_read_error_late": sys_read_error_late();
       default: tb_log::fail($sformatf("unknown test %s", name));
     endcase
     report();
@@ -469,6 +472,77 @@ class sys_test_runner;
                  flits, first, last));
     $display("sys_stream: fill link busy %0.1f%% (target 85%%)", busy);
     tb_log::check(busy >= 85.0, $sformatf("fill link busy %0.1f%%, below the target of 85%%", busy));
+    final_check();
+  endtask
+
+  // sys_read_error_late: a burst fails on a later beat under eight loads of its line
+  // Memory answers beats 0 to k-1 OKAY and beat k with SLVERR or DECERR after 16 idle cycles, so
+  // the loads of the good dwords can be answered from their flits first. Every load of a dword
+  // from k on must get err, and one answered without err must carry the data of memory. The line
+  // must not be installed, so the next load misses again. Random traffic then runs on.
+  task sys_read_error_late();
+    int unsigned good_answers;
+    cfg.plain_memory(20);
+    cfg.core_gap_percent = 0;
+    cfg.io_rate_percent = 0;
+    bring_up();
+    env.memory.error_gap = 16;
+    good_answers = 0;
+    for (int k = 1; k < DWORDS; k++) begin
+      line_addr_t  line;
+      int          core;
+      int unsigned requests;
+      bit [1:0]    resp;
+      bit [7:0]    failed;
+      bit [31:0]   data;
+      core_access  loads[$];
+      core_access  again;
+      string       what;
+      core = k % CORES;
+      line = line_at('h7000 + k, 40 + k);
+      resp = k % 2 != 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      failed = k % 3 != 0 ? 8'h01 << k : 8'hFF << k;
+      what = $sformatf("core %0d, %s on beats %b", core, resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR", failed);
+      tb_log::info(what);
+
+      // Load every dword of the line with the burst failing from beat k
+      env.memory.add_read_error(line, failed, resp);
+      for (int d = 0; d < DWORDS; d++) begin
+        core_access access;
+        access = new(OP_LOAD, {line, 3'(d), 3'b000}, 8'hFF);
+        access.label = "late error";
+        access.err_allowed = 1'b1;
+        access.err_required = d >= k;
+        env.cores[core].push(access);
+        loads.push_back(access);
+      end
+      env.wait_quiet();
+      foreach (loads[d]) if (!loads[d].rsp_err) good_answers++;
+      env.memory.error_beats.delete(line);
+
+      // Check that the line was not installed and that both ends flagged the error
+      requests = env.links[core].line_reads.exists(line) ? env.links[core].line_reads[line] : 0;
+      again = new(OP_LOAD, {line, 3'(k), 3'b000}, 8'hFF);
+      again.label = "after the error";
+      env.cores[core].push(again);
+      env.wait_quiet();
+      tb_log::check(env.links[core].line_reads.exists(line) && env.links[core].line_reads[line] == requests + 1,
+                    $sformatf("%s: the next load of the line sent no request, so the error fill was installed",
+                    what));
+      l1d_read(core, L1D_ERROR, data);
+      tb_log::check((data & L1D_FILL_ERROR) != 0, $sformatf("%s: L1D ERROR reads %h", what, data));
+      l1d_write(core, L1D_ERROR, data);
+      home_read(HOME_ERROR, data);
+      tb_log::check((data & HOME_ERROR_MEM_READ) != 0, $sformatf("%s: home ERROR reads %h", what, data));
+      home_write(HOME_ERROR, data);
+    end
+    tb_log::info($sformatf("%0d loads answered without err ahead of the failed beats", good_answers));
+    tb_log::check(good_answers != 0, "no load was answered from a good beat ahead of a failed one");
+
+    // Run random traffic on every core
+    random_settings();
+    make_pools(16, 8, 4);
+    run_streams(1500);
     final_check();
   endtask
 endclass
