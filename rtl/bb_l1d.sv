@@ -189,6 +189,8 @@ module bb_l1d
   logic                       mshr_fab_req_valid;
   req_flit_t                  mshr_fab_req;
   logic                       fab_mshr_req_ready;
+  logic                       fab_mshr_req_sent;
+  mshr_id_t                   fab_mshr_req_sent_id;
   logic                       vb_fab_req_valid;
   req_flit_t                  vb_fab_req;
   logic                       fab_vb_req_ready;
@@ -546,6 +548,8 @@ module bb_l1d
       .mshr_fab_req_valid_o         (mshr_fab_req_valid),
       .mshr_fab_req_o               (mshr_fab_req),
       .fab_mshr_req_ready_i         (fab_mshr_req_ready),
+      .fab_mshr_req_sent_i          (fab_mshr_req_sent),
+      .fab_mshr_req_sent_id_i       (fab_mshr_req_sent_id),
       .mshr_fab_ack_valid_o         (mshr_fab_ack_valid),
       .mshr_fab_ack_o               (mshr_fab_ack),
       .fab_mshr_ack_ready_i         (fab_mshr_ack_ready),
@@ -650,6 +654,8 @@ module bb_l1d
       .mshr_fab_req_valid_i     (mshr_fab_req_valid),
       .mshr_fab_req_i           (mshr_fab_req),
       .fab_mshr_req_ready_o     (fab_mshr_req_ready),
+      .fab_mshr_req_sent_o      (fab_mshr_req_sent),
+      .fab_mshr_req_sent_id_o   (fab_mshr_req_sent_id),
       .vb_fab_req_valid_i       (vb_fab_req_valid),
       .vb_fab_req_i             (vb_fab_req),
       .fab_vb_req_ready_o       (fab_vb_req_ready),
@@ -704,6 +710,8 @@ module bb_l1d
       .vb_pwr_empty_i(vb_pwr_empty),
       .snp_pwr_idle_i(snp_pwr_idle),
       .pwr_snp_detached_o(pwr_snp_detached),
+      .fab_pwr_snp_valid_i(fab_snp_valid),
+      .fab_pwr_srsp_valid_i(l1d_home_srsp_valid_o),
       .pwr_fab_req_valid_o(pwr_fab_req_valid),
       .pwr_fab_req_o(pwr_fab_req),
       .fab_pwr_req_ready_i(fab_pwr_req_ready),

@@ -34,6 +34,8 @@ module bb_power_ctrl
     input  logic vb_pwr_empty_i,
     input  logic snp_pwr_idle_i,
     output logic pwr_snp_detached_o,
+    input  logic fab_pwr_snp_valid_i,
+    input  logic fab_pwr_srsp_valid_i,
 
     output logic      pwr_fab_req_valid_o,
     output req_flit_t pwr_fab_req_o,
@@ -81,6 +83,7 @@ module bb_power_ctrl
   logic                                         flush_active_q;
   logic                                         snp_detached_q;
   logic                                         down_ready_q;
+  logic                                         snoop_quiet;
   logic                                         dat_unexpected_q;
   logic                                         dat_unexpected_d;
 
@@ -319,6 +322,10 @@ module bb_power_ctrl
     end
   end
 
+  // Hold power-down ready back while a snoop that crossed the Detach is open, arrives in this
+  // cycle or has its last SRSP flit in the fabric port output register.
+  assign snoop_quiet = snp_pwr_idle_i && !fab_pwr_snp_valid_i && !fab_pwr_srsp_valid_i;
+
   // Output flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,7 +337,7 @@ module bb_power_ctrl
       port_close_q   <= state_d != PWR_ATTACHED;
       flush_active_q <= state_d == PWR_FLUSH_WALK;
       snp_detached_q <= (state_d == PWR_DETACHED) || (state_d == PWR_ATTACH_REQ);
-      down_ready_q   <= (state_d == PWR_DETACHED) && !attach_pending_d;
+      down_ready_q   <= (state_d == PWR_DETACHED) && !attach_pending_d && snoop_quiet;
     end
   end
 

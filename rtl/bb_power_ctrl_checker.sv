@@ -23,6 +23,9 @@ module bb_power_ctrl_checker
     input logic                       mshr_pwr_empty_i,
     input logic                       vb_pwr_empty_i,
     input logic                       pwr_snp_detached_o,
+    input logic                       snp_pwr_idle_i,
+    input logic                       fab_pwr_snp_valid_i,
+    input logic                       fab_pwr_srsp_valid_i,
     input logic                       pwr_fab_req_valid_o,
     input req_flit_t                  pwr_fab_req_o,
     input logic                       fab_pwr_req_ready_i,
@@ -91,6 +94,12 @@ module bb_power_ctrl_checker
     pwr_down_ready_o |-> pwr_lsu_port_close_o && pwr_snp_detached_o && status_detached
   );
 
+  // Power-down ready waits for the answer of a snoop that crossed the Detach
+  a_down_ready_snoop_open :
+  assert property (pwr_down_ready_o |-> snp_pwr_idle_i && !fab_pwr_srsp_valid_i);
+  a_down_ready_snoop_arrival :
+  assert property (fab_pwr_snp_valid_i |=> !pwr_down_ready_o);
+
   // Flush ops run only during the walk and hold until accepted
   a_flush_active :
   assert property (pwr_lsu_flush_valid_o |-> pwr_lsu_flush_active_o);
@@ -144,6 +153,9 @@ bind bb_power_ctrl bb_power_ctrl_checker u_power_ctrl_checker (
     .mshr_pwr_empty_i      (mshr_pwr_empty_i),
     .vb_pwr_empty_i        (vb_pwr_empty_i),
     .pwr_snp_detached_o    (pwr_snp_detached_o),
+    .snp_pwr_idle_i        (snp_pwr_idle_i),
+    .fab_pwr_snp_valid_i   (fab_pwr_snp_valid_i),
+    .fab_pwr_srsp_valid_i  (fab_pwr_srsp_valid_i),
     .pwr_fab_req_valid_o   (pwr_fab_req_valid_o),
     .pwr_fab_req_o         (pwr_fab_req_o),
     .fab_pwr_req_ready_i   (fab_pwr_req_ready_i),
