@@ -446,7 +446,7 @@ A snoop can still invalidate the line between the ACK and the grant. The snoop o
 Error fill
 ~~~~~~~~~~
 
-A Fill is an error fill when any of its flits has ``err`` set. Nothing is installed, the merged loads are answered with ``err`` set, the merged stores are dropped and ``fill_error`` is raised. The ACK is still sent so that the home can release the address. The MSHR retires, and so releases its way, only once its evict op is no longer in flight and a dirty victim has been copied out. Otherwise a later miss could take the way and install over the old line before the copy has read it.
+A Fill is an error fill when any of its flits has ``err`` set. Nothing is installed, the merged loads are answered with ``err`` set, the merged stores are dropped and ``fill_error`` is raised. A load answered from a flit without ``err`` before the first flit with ``err`` keeps the data that it got. Every access not yet answered when that flit arrives is answered with ``err`` set and zero data (loads, LR and AMO) or dropped (stores). This includes an answer that already waits in the late answer register, which leaves with ``err`` from the cycle of the failing flit on, and a load whose flit without ``err`` comes after the failing one. The MSHR takes no more merges, and no LR reservation is set, because the reservation is set only by a replay that hits the installed line. The ACK is still sent so that the home can release the address. The MSHR retires, and so releases its way, only once its evict op is no longer in flight and a dirty victim has been copied out. Otherwise a later miss could take the way and install over the old line before the copy has read it.
 
 Held LR ACK
 ~~~~~~~~~~~
@@ -458,7 +458,7 @@ The MSHR can be reused while its ACK is held, and again while the ACK of its nex
 Other outputs
 ~~~~~~~~~~~~~
 
-``mshr_lsu_core_busy_o`` is high while any MSHR holds a core access. A DAT flit that matches no waiting transaction is dropped and raises ``dat_unexpected``. Evict ops that came back with ``EVICT_RETRY`` wait a few cycles before they are issued again, which leaves S0 to other sources while the victim buffer is full.
+``mshr_lsu_core_busy_o`` is high while any MSHR holds a core access. A DAT flit that matches no waiting transaction is dropped and raises ``dat_unexpected``. An MSHR waits for DAT from the cycle after its REQ flit until its last DAT flit. It sets a flag on ``fab_mshr_req_sent_i`` and clears it when it allocates and when it asks for the Upgrade after a shared fill. Its Fill, UpgradeGrant and AtomicData expectations all include the flag, so a flit that arrives while the request still waits in the request register of the file or for a credit in the fabric port, or in the cycle in which its REQ flit leaves, is dropped. Evict ops that came back with ``EVICT_RETRY`` wait a few cycles before they are issued again, which leaves S0 to other sources while the victim buffer is full.
 
 Victim buffer
 -------------
@@ -530,7 +530,7 @@ With ``SNOOP_FILTER_EN`` = 0 the duplicate tag macros are left out. Every snoop 
 Detached
 ~~~~~~~~
 
-While the power controller reports the block as detached, a snoop is answered Invalid without a lookup and raises ``snoop_detached``.
+While the power controller reports the block as detached, a snoop is answered Invalid without a lookup and raises ``snoop_detached``. A snoop that arrives before that, including one in the cycle of the DetachAck, is looked up as usual. It is answered Invalid, because a detaching cache holds no line, and ``pwr_down_ready_o`` stays low until its answer has left.
 
 Fabric port
 -----------
@@ -539,6 +539,8 @@ Outputs and credits
 ~~~~~~~~~~~~~~~~~~~
 
 REQ, SRSP and ACK leave through output registers in the fabric port. A source presents a valid and a flit, ready is combinational and high when the port has a credit for the flit (and, for REQ, the arbiter grants it), and the flit is at the top output in the next cycle for exactly one cycle. Each credit counter starts at zero, counts up on a credit pulse and down on a flit. A counter is 5 bits wide (``CREDIT_W``) and holds at most 31 credits.
+
+While the REQ output register holds a flit of the MSHR file, the port raises ``fab_mshr_req_sent_o`` with the MSHR number on ``fab_mshr_req_sent_id_o``. Both come from flops next to the output register. The SRSP output valid also goes to the power controller, which holds ``pwr_down_ready_o`` low while it is high.
 
 REQ arbitration
 ~~~~~~~~~~~~~~~
@@ -580,7 +582,9 @@ State                Meaning
 
 The block leaves reset in ``PWR_DETACHED`` with an attach pending, so it attaches as soon as the fabric link is ready. An ATTACH command sets the pending flag again after a power-down.
 
-``pwr_lsu_port_close_o`` is high in every state except ``PWR_ATTACHED``. ``pwr_snp_detached_o`` is high in ``PWR_DETACHED`` and ``PWR_ATTACH_REQ``. ``pwr_down_ready_o`` is high in ``PWR_DETACHED`` while no attach is pending.
+``pwr_lsu_port_close_o`` is high in every state except ``PWR_ATTACHED``. ``pwr_snp_detached_o`` is high in ``PWR_DETACHED`` and ``PWR_ATTACH_REQ``. STATUS reads DETACHED from the cycle after the DetachAck.
+
+``pwr_down_ready_o`` is high in ``PWR_DETACHED`` while no attach is pending and the snoop path is quiet. A snoop that the home sent before it saw the Detach can cross it, up to the cycle of the DetachAck, and it must be answered before you stop the clock. The flop is therefore set only in a cycle after one in which the snoop controller is idle (``snp_pwr_idle_i``), no SNP flit arrives and the SRSP output register of the fabric port is empty. It rises in the second cycle after the one in which the last SRSP flit of every snoop that arrived before the DetachAck is at the output, and no earlier than the cycle after the DetachAck.
 
 Flush walk
 ~~~~~~~~~~

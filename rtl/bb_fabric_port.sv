@@ -40,6 +40,8 @@ module bb_fabric_port
     input  logic      mshr_fab_req_valid_i,
     input  req_flit_t mshr_fab_req_i,
     output logic      fab_mshr_req_ready_o,
+    output logic      fab_mshr_req_sent_o,
+    output mshr_id_t  fab_mshr_req_sent_id_o,
     input  logic      vb_fab_req_valid_i,
     input  req_flit_t vb_fab_req_i,
     output logic      fab_vb_req_ready_o,
@@ -109,6 +111,7 @@ module bb_fabric_port
   logic                        vb_lock_q;
   logic                        vb_accept;
   logic                        req_valid_q;
+  logic                        req_mshr_q;
   req_flit_t                   req_flit_q;
   req_flit_t                   req_flit_d;
 
@@ -277,10 +280,12 @@ module bb_fabric_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q  <= 1'b0;
+      req_mshr_q   <= 1'b0;
       srsp_valid_q <= 1'b0;
       ack_valid_q  <= 1'b0;
     end else begin
       req_valid_q  <= req_any_grant;
+      req_mshr_q   <= req_grant[REQ_SRC_MSHR];
       srsp_valid_q <= srsp_accept;
       ack_valid_q  <= ack_accept;
     end
@@ -304,6 +309,10 @@ module bb_fabric_port
   assign fab_home_srsp_o = srsp_flit_q;
   assign fab_home_ack_valid_o = ack_valid_q;
   assign fab_home_ack_o = ack_flit_q;
+
+  // Tell the MSHRs which request is on the wire
+  assign fab_mshr_req_sent_o = req_mshr_q;
+  assign fab_mshr_req_sent_id_o = req_flit_q.txn[MSHR_ID_W-1:0];
 
   // Pass SNP and DAT through
   assign snp_valid = home_fab_snp_valid_i && link_up_q;

@@ -30,6 +30,8 @@ module bb_fabric_port_checker
 
     input logic      mshr_fab_req_valid_i,
     input logic      fab_mshr_req_ready_o,
+    input logic      fab_mshr_req_sent_o,
+    input mshr_id_t  fab_mshr_req_sent_id_o,
     input logic      vb_fab_req_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input req_flit_t vb_fab_req_i,
@@ -197,6 +199,17 @@ module bb_fabric_port_checker
   a_data_flit_in_writeback :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (fab_home_req_valid_o && fab_home_req_o.data_flit) |-> writeback_active_q);
+
+  // Check that the MSHRs see exactly their own REQ flits leave
+  a_req_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fab_mshr_req_sent_o == $past(
+      fab_mshr_req_ready_o
+  ));
+
+  a_req_sent_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fab_mshr_req_sent_o |-> fab_home_req_valid_o
+      && (fab_mshr_req_sent_id_o == fab_home_req_o.txn[MSHR_ID_W-1:0]));
 
   // Check SRSP and ACK
   a_srsp_credits_ok :

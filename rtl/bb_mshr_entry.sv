@@ -59,6 +59,7 @@ module bb_mshr_entry
     output logic      req_valid_o,
     output req_flit_t req_o,
     input  logic      req_taken_i,
+    input  logic      req_sent_i,
     output logic      ack_valid_o,
     output logic      ack_hold_o,
     output logic      ack_retire_o,
@@ -134,6 +135,8 @@ module bb_mshr_entry
   req_msg_e                     msg_d;
   logic                         req_pending_q;
   logic                         req_pending_d;
+  logic                         req_sent_q;
+  logic                         req_sent_d;
   logic                         open_q;
   logic                         open_d;
   logic                         lr_q;
@@ -267,7 +270,7 @@ module bb_mshr_entry
       answer_id_o[d]    = '0;
       for (int unsigned s = MSHR_SLOTS; s > 0; s--) begin
         if (valid_q[s-1] && wait_q[s-1] && (slot_dword[s-1] == dword_t'(d))) begin
-          answer_valid_o[d] = expect_fill_o || expect_atomic_o;
+          answer_valid_o[d] = (expect_fill_o || expect_atomic_o) && !err_q;
           answer_id_o[d]    = slot_q[s-1].id;
         end
       end
@@ -326,6 +329,7 @@ module bb_mshr_entry
     evict_d        = evict_q;
     msg_d          = msg_q;
     req_pending_d  = req_pending_q;
+    req_sent_d     = req_sent_q;
     open_d         = open_q;
     err_d          = err_q;
     lost_d         = lost_q;
@@ -405,6 +409,9 @@ module bb_mshr_entry
     if (req_taken_i) begin
       req_pending_d = 1'b0;
     end
+    if (req_sent_i) begin
+      req_sent_d = 1'b1;
+    end
 
     // Install the line
     if (install_start_i) begin
@@ -428,6 +435,7 @@ module bb_mshr_entry
       phase_d       = PH_UPGRADE;
       msg_d         = REQ_UPGRADE;
       req_pending_d = 1'b1;
+      req_sent_d    = 1'b0;
       present_d     = '0;
       grant_d       = ST_I;
     end
@@ -488,6 +496,7 @@ module bb_mshr_entry
       evict_d        = alloc_miss ? EV_NEED : EV_OUT;
       msg_d          = alloc_i.msg;
       req_pending_d  = 1'b1;
+      req_sent_d     = 1'b0;
       open_d         = !alloc_atomic;
       err_d          = 1'b0;
       lost_d         = 1'b0;
@@ -513,6 +522,7 @@ module bb_mshr_entry
       evict_q        <= EV_OUT;
       msg_q          <= REQ_READ_SHARED;
       req_pending_q  <= 1'b0;
+      req_sent_q     <= 1'b0;
       open_q         <= 1'b0;
       err_q          <= 1'b0;
       lost_q         <= 1'b0;
@@ -530,6 +540,7 @@ module bb_mshr_entry
       evict_q        <= evict_d;
       msg_q          <= msg_d;
       req_pending_q  <= req_pending_d;
+      req_sent_q     <= req_sent_d;
       open_q         <= open_d;
       err_q          <= err_d;
       lost_q         <= lost_d;
@@ -638,9 +649,12 @@ module bb_mshr_entry
   assign way_o           = way_q;
 
   // Flit expectations
-  assign expect_fill_o   = !atomic_q && ((phase_q == PH_MISS) || (phase_q == PH_UPGRADE && lost_q));
-  assign expect_grant_o  = (phase_q == PH_UPGRADE) && !lost_q;
-  assign expect_atomic_o = atomic_q && (phase_q == PH_MISS);
+  // A request that still waits in the file register or in the fabric port has no transaction at
+  // the home yet, so DAT for it is taken only from the cycle after its REQ flit.
+  assign expect_fill_o   = req_sent_q && !atomic_q &&
+                           ((phase_q == PH_MISS) || (phase_q == PH_UPGRADE && lost_q));
+  assign expect_grant_o  = req_sent_q && (phase_q == PH_UPGRADE) && !lost_q;
+  assign expect_atomic_o = req_sent_q && atomic_q && (phase_q == PH_MISS);
   assign present_o       = present_q;
 
   // Pipeline op

@@ -63,6 +63,8 @@ module bb_mshr_file
     output logic      mshr_fab_req_valid_o,
     output req_flit_t mshr_fab_req_o,
     input  logic      fab_mshr_req_ready_i,
+    input  logic      fab_mshr_req_sent_i,
+    input  mshr_id_t  fab_mshr_req_sent_id_i,
     output logic      mshr_fab_ack_valid_o,
     output ack_flit_t mshr_fab_ack_o,
     input  logic      fab_mshr_ack_ready_i,
@@ -140,6 +142,7 @@ module bb_mshr_file
   mshr_mask_t                                      replay_done;
   mshr_mask_t                                      line_lost;
   mshr_mask_t                                      req_taken;
+  mshr_mask_t                                      req_sent;
   mshr_mask_t                                      ack_taken;
   mshr_mask_t                                      ack_sent;
   mshr_mask_t                                      late_taken;
@@ -179,6 +182,9 @@ module bb_mshr_file
   logic                                            answer_valid_q;
   logic                                            answer_read_q;
   logic                                            answer_err_q;
+  logic                                            answer_failed_q;
+  logic                                            answer_failed;
+  logic                                            dat_failed;
   core_id_t                                        answer_id_q;
   data_t                                           answer_data_q;
   logic                                            answer_fire;
@@ -288,6 +294,7 @@ module bb_mshr_file
         .req_valid_o      (entry_req_valid[k]),
         .req_o            (entry_req[k]),
         .req_taken_i      (req_taken[k]),
+        .req_sent_i       (req_sent[k]),
         .ack_valid_o      (entry_ack_valid[k]),
         .ack_hold_o       (entry_ack_hold[k]),
         .ack_retire_o     (entry_ack_retire[k]),
@@ -427,12 +434,18 @@ module bb_mshr_file
       .rd_data_o(portb_data)
   );
 
+  // Fail the late answer of an MSHR whose Fill fails, even in the cycle of the failing flit
+  // The row write is decoded from entry flops and the flit only, so this stays as shallow as the
+  // answer select.
+  assign dat_failed    = dat_row_write && fab_mshr_dat_i.err;
+  assign answer_failed = answer_failed_q || (dat_failed && (dat_id == late_last_q));
+
   // Answer a load from the flit, else from the late answer register
   always_comb begin
     mshr_lsu_rsp_valid_o = dat_answer || answer_valid_q;
     mshr_lsu_rsp_o.id    = answer_id_q;
-    mshr_lsu_rsp_o.data  = answer_data_q;
-    mshr_lsu_rsp_o.err   = answer_err_q;
+    mshr_lsu_rsp_o.data  = answer_failed ? '0 : answer_data_q;
+    mshr_lsu_rsp_o.err   = answer_err_q || answer_failed;
     if (dat_answer) begin
       mshr_lsu_rsp_o.id   = entry_answer_id[dat_id][dat_beat];
       mshr_lsu_rsp_o.data = fab_mshr_dat_i.err ? '0 : fab_mshr_dat_i.data;
@@ -485,6 +498,16 @@ module bb_mshr_file
       answer_err_q <= entry_late_err[late_id];
       answer_id_q  <= entry_late_id[late_id];
       late_last_q  <= late_id;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_failed_q <= 1'b0;
+    end else if (answer_load) begin
+      answer_failed_q <= dat_failed && (dat_id == late_id);
+    end else if (answer_failed) begin
+      answer_failed_q <= 1'b1;
     end
   end
 
@@ -598,6 +621,12 @@ module bb_mshr_file
   always_comb begin
     req_taken = '0;
     req_taken[req_id] = req_load;
+  end
+
+  // Mark the request whose flit is in the fabric port output register
+  always_comb begin
+    req_sent = '0;
+    req_sent[fab_mshr_req_sent_id_i] = fab_mshr_req_sent_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

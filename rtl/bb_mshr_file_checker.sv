@@ -33,11 +33,15 @@ module bb_mshr_file_checker
     input logic          arr_mshr_inst_done_valid_i,
     input install_done_t arr_mshr_inst_done_i,
     input logic          mshr_lsu_rsp_valid_o,
+    input logic          mshr_lsu_rsp_err,
     input logic          mshr_lsu_rsp_pending_o,
     input logic          lsu_mshr_rsp_ready_i,
     input logic          mshr_fab_req_valid_o,
     input req_flit_t     mshr_fab_req_o,
     input logic          fab_mshr_req_ready_i,
+    input logic          fab_mshr_req_sent_i,
+    input mshr_id_t      fab_mshr_req_sent_id_i,
+    input logic          fab_mshr_dat_valid_i,
     input logic          mshr_fab_ack_valid_o,
     input ack_flit_t     mshr_fab_ack_o,
     input logic          fab_mshr_ack_ready_i,
@@ -62,12 +66,15 @@ module bb_mshr_file_checker
     input logic       [MSHRS-1:0]                 merge_valid,
     input logic       [MSHRS-1:0]                 stage,
     input logic       [MSHRS-1:0]                 ack_taken,
+    input logic       [MSHRS-1:0]                 req_taken,
     input logic       [MSHRS-1:0]                 entry_req_valid,
     input req_flit_t  [MSHRS-1:0]                 entry_req,
 
     // Fill buffer and op register
     input logic                       dat_write,
     input logic                       dat_row_write,
+    input logic                       dat_accept,
+    input logic                       dat_err,
     input logic                       dat_is_fill,
     input mshr_id_t                   dat_id,
     input dword_t                     dat_beat,
@@ -118,6 +125,11 @@ module bb_mshr_file_checker
   logic          [       MSHRS-1:0][MSHR_SLOT_W-1:0] replay_last_q;
   logic          [       MSHRS-1:0]                  granted_q;
   logic          [       MSHRS-1:0]                  shared_install_q;
+  logic          [       MSHRS-1:0]                  req_queued_q;
+  logic          [       MSHRS-1:0]                  req_left_q;
+  logic          [       MSHRS-1:0]                  fill_failed_q;
+  logic                                              fill_failing;
+  mshr_id_t                                          rsp_owner;
   logic                                              op_fire;
   logic          [  MSHR_SLOTS-1:0]                  slot_one;
   mshr_id_t                                          op_id;
@@ -150,6 +162,42 @@ module bb_mshr_file_checker
       if (op_fire && mshr_lsu_op_o.kind inside {MOP_INSTALL, MOP_GRANT}) begin
         granted_q[op_id] <= 1'b1;
         shared_install_q[op_id] <= mshr_lsu_op_o.kind == MOP_INSTALL && mshr_lsu_op_o.state == ST_S;
+      end
+    end
+  end
+
+  // Follow each request from the file register to its REQ flit at the port output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_queued_q <= '0;
+      req_left_q   <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MSHRS; k++) begin
+        if (alloc_valid[k] || req_taken[k]) begin
+          req_queued_q[k] <= req_taken[k];
+          req_left_q[k]   <= 1'b0;
+        end else if (fab_mshr_req_sent_i && fab_mshr_req_sent_id_i == mshr_id_t'(k)) begin
+          req_queued_q[k] <= 1'b0;
+          req_left_q[k]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Note each MSHR whose Fill has failed
+  assign fill_failing = dat_row_write && dat_err;
+  assign rsp_owner = dat_answer ? dat_id : late_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_failed_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MSHRS; k++) begin
+        if (alloc_valid[k]) begin
+          fill_failed_q[k] <= 1'b0;
+        end else if (fill_failing && dat_id == mshr_id_t'(k)) begin
+          fill_failed_q[k] <= 1'b1;
+        end
       end
     end
   end
@@ -267,6 +315,12 @@ module bb_mshr_file_checker
   a_answer_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_lsu_rsp_pending_o == answer_valid_q);
 
+  // Once a flit of the Fill has err, every later answer of that MSHR has err
+  a_answer_after_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mshr_lsu_rsp_valid_o && !mshr_lsu_rsp_err |->
+      !fill_failed_q[rsp_owner] && !(fill_failing && dat_id == rsp_owner));
+
   a_answer_sources :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mshr_lsu_rsp_valid_o == (dat_answer || answer_valid_q));
@@ -318,6 +372,16 @@ module bb_mshr_file_checker
 
   a_fill_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dat_write |-> dat_row_write);
+
+  // DAT is taken only from the cycle after the REQ flit of the request it answers
+  a_req_sent_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fab_mshr_req_sent_i |->
+      req_queued_q[fab_mshr_req_sent_id_i] && entry_active[fab_mshr_req_sent_id_i]);
+
+  a_dat_after_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fab_mshr_dat_valid_i && (dat_accept || dat_row_write) |-> req_left_q[dat_id]);
 
   for (genvar k = 0; k < MSHRS; k++) begin : g_entry
 
@@ -434,11 +498,15 @@ bind bb_mshr_file bb_mshr_file_checker u_checker (
     .arr_mshr_inst_done_valid_i(arr_mshr_inst_done_valid_i),
     .arr_mshr_inst_done_i      (arr_mshr_inst_done_i),
     .mshr_lsu_rsp_valid_o      (mshr_lsu_rsp_valid_o),
+    .mshr_lsu_rsp_err          (mshr_lsu_rsp_o.err),
     .mshr_lsu_rsp_pending_o    (mshr_lsu_rsp_pending_o),
     .lsu_mshr_rsp_ready_i      (lsu_mshr_rsp_ready_i),
     .mshr_fab_req_valid_o      (mshr_fab_req_valid_o),
     .mshr_fab_req_o            (mshr_fab_req_o),
     .fab_mshr_req_ready_i      (fab_mshr_req_ready_i),
+    .fab_mshr_req_sent_i       (fab_mshr_req_sent_i),
+    .fab_mshr_req_sent_id_i    (fab_mshr_req_sent_id_i),
+    .fab_mshr_dat_valid_i      (fab_mshr_dat_valid_i),
     .mshr_fab_ack_valid_o      (mshr_fab_ack_valid_o),
     .mshr_fab_ack_o            (mshr_fab_ack_o),
     .fab_mshr_ack_ready_i      (fab_mshr_ack_ready_i),
@@ -461,10 +529,13 @@ bind bb_mshr_file bb_mshr_file_checker u_checker (
     .merge_valid               (merge_valid),
     .stage                     (stage),
     .ack_taken                 (ack_taken),
+    .req_taken                 (req_taken),
     .entry_req_valid           (entry_req_valid),
     .entry_req                 (entry_req),
     .dat_write                 (dat_write),
     .dat_row_write             (dat_row_write),
+    .dat_accept                (dat_accept),
+    .dat_err                   (fab_mshr_dat_i.err),
     .dat_is_fill               (dat_is_fill),
     .dat_id                    (dat_id),
     .dat_beat                  (dat_beat),

@@ -50,6 +50,8 @@ module bb_fabric_port_formal
   logic                 fab_home_ack_valid_o;
   ack_flit_t            fab_home_ack_o;
   logic                 fab_mshr_req_ready_o;
+  logic                 fab_mshr_req_sent_o;
+  mshr_id_t             fab_mshr_req_sent_id_o;
   logic                 fab_vb_req_ready_o;
   logic                 fab_pwr_req_ready_o;
   logic                 fab_mshr_ack_ready_o;
@@ -310,6 +312,13 @@ module bb_fabric_port_formal
   f_no_credit_while_down :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       both_up_q || (!fab_home_dat_credit_o && !fab_home_snp_credit_o));
+
+  // Name the MSHR request on the REQ output, and only that one
+  f_req_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fab_mshr_req_sent_o == $past(fab_mshr_req_ready_o))
+      && (!fab_mshr_req_sent_o || (fab_home_req_valid_o
+          && (fab_mshr_req_sent_id_o == fab_home_req_o.txn[MSHR_ID_W-1:0]))));
 
   // Reach a whole WriteBackDirty, and all initial credits again after a link drop
   c_writeback :

@@ -56,6 +56,8 @@ module bb_mshr_file_formal
   req_flit_t mshr_fab_req_o;
   logic      mshr_fab_ack_valid_o;
   ack_flit_t mshr_fab_ack_o;
+  logic      fab_mshr_req_sent_i;
+  mshr_id_t  fab_mshr_req_sent_id_i;
   logic      mshr_pwr_empty_o;
   logic      mshr_pwr_busy_o;
   events_t   mshr_pwr_events_o;
@@ -63,6 +65,7 @@ module bb_mshr_file_formal
 
   logic      duplicate_line;
   logic      shared_way;
+  logic [MSHRS-1:0] req_left_q;
 
   // Install write queue of the arrays, deeper than the real one so an overflow can be seen
   localparam int unsigned QUEUE_SLOTS = 2 * INSTALL_SLOTS;
@@ -84,6 +87,17 @@ module bb_mshr_file_formal
   assign rst_ni = !init_q;
 
   bb_mshr_file u_mshr_file (.*);
+
+  // Hold a taken request for one cycle, as the REQ output register of the fabric port does
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fab_mshr_req_sent_i    <= 1'b0;
+      fab_mshr_req_sent_id_i <= '0;
+    end else begin
+      fab_mshr_req_sent_i    <= mshr_fab_req_valid_o && fab_mshr_req_ready_i;
+      fab_mshr_req_sent_id_i <= mshr_fab_req_o.txn[MSHR_ID_W-1:0];
+    end
+  end
 
   // Write the queue head whenever the free input grants the bank, and report it a cycle later
   assign queue_pop = arrays_write_i && (queue_count_q != '0);
@@ -168,6 +182,27 @@ module bb_mshr_file_formal
   c_retire :
   cover property (@(posedge clk_i) rst_ni
       && ((u_mshr_file.entry_active & ~u_mshr_file.entry_active_next) != '0));
+
+  // Follow each request to its REQ flit
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_left_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < MSHRS; k++) begin
+        if (u_mshr_file.alloc_valid[k] || u_mshr_file.req_taken[k]) begin
+          req_left_q[k] <= 1'b0;
+        end else if (fab_mshr_req_sent_i && (fab_mshr_req_sent_id_i == mshr_id_t'(k))) begin
+          req_left_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // DAT only for a request whose REQ flit has left
+  f_dat_after_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_mshr_file.dat_accept || u_mshr_file.dat_row_write)
+      || req_left_q[u_mshr_file.dat_id]);
 
   // Install credits stay within the queue
   f_credit_bound :

@@ -36,6 +36,8 @@ module bb_fabric_port_tb;
   logic       mshr_fab_req_valid;
   req_flit_t  mshr_fab_req;
   logic       fab_mshr_req_ready;
+  logic       fab_mshr_req_sent;
+  mshr_id_t   fab_mshr_req_sent_id;
   logic       vb_fab_req_valid;
   req_flit_t  vb_fab_req;
   logic       fab_vb_req_ready;
@@ -82,6 +84,8 @@ module bb_fabric_port_tb;
       .mshr_fab_req_valid_i     (mshr_fab_req_valid),
       .mshr_fab_req_i           (mshr_fab_req),
       .fab_mshr_req_ready_o     (fab_mshr_req_ready),
+      .fab_mshr_req_sent_o      (fab_mshr_req_sent),
+      .fab_mshr_req_sent_id_o   (fab_mshr_req_sent_id),
       .vb_fab_req_valid_i       (vb_fab_req_valid),
       .vb_fab_req_i             (vb_fab_req),
       .fab_vb_req_ready_o       (fab_vb_req_ready),
@@ -175,6 +179,7 @@ module bb_fabric_port_tb;
   int unsigned                   m_snp_initial;
   int unsigned                   m_dat_initial;
   bit                            m_req_valid;
+  bit                            m_req_sent;
   req_flit_t                     m_req_flit;
   bit                            m_srsp_valid;
   srsp_flit_t                    m_srsp_flit;
@@ -233,6 +238,7 @@ module bb_fabric_port_tb;
     m_snp_initial = SNP_CREDITS;
     m_dat_initial = DAT_CREDITS;
     m_req_valid = 1'b0;
+    m_req_sent = 1'b0;
     m_srsp_valid = 1'b0;
     m_ack_valid = 1'b0;
     m_snp_credit = 1'b0;
@@ -286,6 +292,10 @@ module bb_fabric_port_tb;
     if (fab_pwr_link_ready !== m_link_ready) fail("link ready");
     if (fab_home_req_valid !== m_req_valid) fail("REQ valid");
     if (m_req_valid && (fab_home_req !== m_req_flit)) fail("REQ flit");
+    if (fab_mshr_req_sent !== m_req_sent) fail("MSHR REQ sent");
+    if (m_req_sent && (fab_mshr_req_sent_id !== mshr_id_t'(m_req_flit.txn))) begin
+      fail("MSHR REQ sent id");
+    end
     if (fab_home_srsp_valid !== m_srsp_valid) fail("SRSP valid");
     if (m_srsp_valid && (fab_home_srsp !== m_srsp_flit)) fail("SRSP flit");
     if (fab_home_ack_valid !== m_ack_valid) fail("ACK valid");
@@ -548,6 +558,7 @@ module bb_fabric_port_tb;
 
     // Compute the registered outputs
     m_req_valid = m_grant != '0;
+    m_req_sent = m_grant[SOURCE_MSHR];
     for (int unsigned s = 0; s < REQ_SOURCES; s++) begin
       if (m_grant[s]) begin
         m_req_flit = flits[s];

@@ -227,6 +227,8 @@ module bb_mshr_file_tb #(
   logic          req_valid;
   req_flit_t     req;
   logic          req_ready;
+  logic          req_sent;
+  mshr_id_t      req_sent_id;
   logic          ack_valid;
   ack_flit_t     ack;
   logic          ack_ready;
@@ -281,6 +283,8 @@ module bb_mshr_file_tb #(
       .mshr_fab_req_valid_o         (req_valid),
       .mshr_fab_req_o               (req),
       .fab_mshr_req_ready_i         (req_ready),
+      .fab_mshr_req_sent_i          (req_sent),
+      .fab_mshr_req_sent_id_i       (req_sent_id),
       .mshr_fab_ack_valid_o         (ack_valid),
       .mshr_fab_ack_o               (ack),
       .fab_mshr_ack_ready_i         (ack_ready),
@@ -294,6 +298,17 @@ module bb_mshr_file_tb #(
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Model the REQ output register of the fabric port, which holds a taken request for one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_sent    <= 1'b0;
+      req_sent_id <= '0;
+    end else begin
+      req_sent    <= req_valid && req_ready;
+      req_sent_id <= req.txn[MSHR_ID_W-1:0];
+    end
+  end
 
   // Results
   int unsigned    passed;
@@ -1029,7 +1044,8 @@ module bb_mshr_file_tb #(
     end
     k = int'(dat.txn);
     m = mshr[k];
-    if (!m.active || m.retiring || !m.waiting_response || !m.req_sent) begin
+    if (!m.active || m.retiring || !m.waiting_response || !m.req_sent ||
+        cycle < m.req_cycle + 2) begin
       unexpected_windows.push_back(cycle);
       return;
     end
@@ -1811,11 +1827,16 @@ module bb_mshr_file_tb #(
       return;
     end
 
-    // Stray flit for a free mshr other than the next one to allocate
+    // Stray flit for a free mshr other than the next one to allocate, or for a busy one whose
+    // REQ flit has not left the fabric port yet
     if ($urandom_range(999) < unexpected_pct) begin
       lowest = lowest_free();
       for (int i = 0; i < MSHRS; i++) begin
         if (!mshr[i].active && i != lowest && !job[i].active) begin
+          free_ids.push_back(i);
+        end
+        if (mshr[i].active && !mshr[i].retiring && mshr[i].req_expected && !job[i].active &&
+            (!mshr[i].req_sent || cycle < mshr[i].req_cycle + 2)) begin
           free_ids.push_back(i);
         end
       end
@@ -2299,7 +2320,7 @@ module bb_mshr_file_tb #(
     job[k].forced_err_mask = err_mask;
     job[k].flits_allowed   = flits;
     job[k].held            = 1'b0;
-    job[k].start_cycle     = cycle;
+    job[k].start_cycle     = cycle > mshr[k].req_cycle + 2 ? cycle : mshr[k].req_cycle + 2;
   endtask
 
   task automatic allow_flits(int k, int flits);
@@ -2657,6 +2678,66 @@ module bb_mshr_file_tb #(
     run_until_idle(50);
   endtask
 
+  // Send one stray flit for mshr 0 while its request waits in the file register, and one in the
+  // cycle in which its REQ flit leaves the fabric port. Both must be dropped as unexpected.
+  task automatic stray_around_req(dat_msg_e msg, dword_t beat);
+    dat_flit_t flit;
+    flit       = '0;
+    flit.msg   = msg;
+    flit.txn   = 4'd0;
+    flit.beat  = beat;
+    flit.state = msg == DAT_FILL ? ST_E : (msg == DAT_UPGRADE_GRANT ? ST_M : ST_I);
+    flit.data  = 64'hBAD0_BAD0_BAD0_BAD0;
+    req_ready_pct = 0;
+    run_cycles(4);
+    $display("  stray %s while the request waits", msg.name());
+    forced_dat.push_back(flit);
+    run_cycles(3);
+    req_ready_pct = 100;
+    wait_req(0, 20);
+    $display("  stray %s with the REQ flit at the port output", msg.name());
+    forced_dat.push_back(flit);
+    run_cycles(4);
+    check("stray flits around the REQ flagged", describe(0), 128'(unexpected_windows.size()),
+          128'(0));
+  endtask
+
+  task automatic test_dat_before_req();
+    line_addr_t line = pool_line(2, 3);
+    line_addr_t shared = pool_line(2, 4);
+    test_name = "DAT before the REQ flit";
+    $display("test %s", test_name);
+    do_reset();
+    set_knobs_directed();
+
+    // Load miss, the stray Fill flit carries the dword of the load
+    push_core(make_access(OP_LOAD, line, 3'd5, 8'hFF, '0));
+    stray_around_req(DAT_FILL, 3'd5);
+    release_job(0, ST_E, 8'h00, DWORDS);
+    run_until_idle(400);
+
+    // Upgrade of a shared line, stray UpgradeGrant and Fill
+    preload(shared, 1, ST_S);
+    push_core(make_access(OP_STORE, shared, 3'd2, 8'hFF, 64'h1234_5678));
+    stray_around_req(DAT_UPGRADE_GRANT, 3'd0);
+    check("store to S line sends Upgrade", describe(0), 128'(mshr[0].msg), 128'(REQ_UPGRADE));
+    release_job(0, ST_M, 8'h00, 1);
+    run_until_idle(400);
+    preload(pool_line(2, 5), 2, ST_S);
+    push_core(make_access(OP_STORE, pool_line(2, 5), 3'd6, 8'hFF, 64'h9ABC_DEF0));
+    stray_around_req(DAT_FILL, 3'd6);
+    release_job(0, ST_M, 8'h00, 1);
+    run_until_idle(400);
+
+    // AtomicUncached
+    if (!AMO_EN) begin
+      push_core(make_access(OP_AMO, pool_line(2, 6), 3'd1, 8'hFF, 64'h5));
+      stray_around_req(DAT_ATOMIC_DATA, 3'd0);
+      release_job(0, ST_I, 8'h00, 1);
+      run_until_idle(400);
+    end
+  endtask
+
   task automatic test_atomic_uncached();
     line_addr_t line = pool_line(1, 3);
     test_name = "AtomicUncached";
@@ -2778,6 +2859,7 @@ module bb_mshr_file_tb #(
     test_lr_hold();
     test_all_busy();
     test_unexpected();
+    test_dat_before_req();
     if (!AMO_EN) begin
       test_atomic_uncached();
     end
