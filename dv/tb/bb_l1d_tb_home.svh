@@ -57,6 +57,30 @@ class dat_entry;
   bit              evict_ack;
 endclass
 
+// A directed snoop sent a number of cycles after a home event
+typedef enum int {
+  AFTER_WRITEBACK,
+  AFTER_EVICT_ACK,
+  AFTER_DETACH
+} snoop_trigger_e;
+
+class timed_snoop;
+  snoop_trigger_e  trigger;
+  int unsigned     offset;
+  line_addr_t      line;
+  snp_msg_e        msg;
+  bit              scheduled;
+  longint unsigned due;
+  bit              sent;
+endclass
+
+// Beat order, errors and spacing of one planned Fill
+class fill_plan;
+  int unsigned order[8];
+  bit          err[8];
+  int unsigned gap[8];
+endclass
+
 class fill_record;
   line_addr_t      line;
   longint unsigned request;
@@ -108,6 +132,28 @@ class home_node;
   int unsigned         core_grants[bit [33:0]];
   int unsigned         core_writebacks[bit [33:0]];
   bit                  snoop_core_lines[bit [33:0]];
+  int unsigned         req_credits_let_through;
+  timed_snoop          timed_snoops[$];
+  fill_plan            fill_plans[bit [33:0]];
+  longint unsigned     detach_cycle;
+  longint unsigned     evict_ack_cycle;
+
+  // Stray DAT flits, one per cycle ahead of the queue, until a REQ of stray_until leaves. The
+  // flit in that REQ's own cycle takes the REQ's txn. With stray_after_fill set, they start in
+  // the cycle after the last Fill flit of that txn.
+  bit                  stray_armed;
+  bit                  stray_rotate;
+  int                  stray_after_fill;
+  int unsigned         stray_fill_flits;
+  dat_flit_t           stray_flits[$];
+  req_msg_e            stray_until;
+  bit                  stray_req_now;
+  txn_id_t             stray_req_txn;
+  longint unsigned     stray_req_cycle;
+  int unsigned         stray_sent;
+  int unsigned         stray_skipped;
+  dat_flit_t           strays_sent[$];
+  longint unsigned     stray_cycles[$];
 
   // Flit assembly
   bit                  writeback_active;
@@ -135,6 +181,7 @@ class home_node;
     ack_return = new();
     snp_credits = new();
     dat_credits = new();
+    stray_after_fill = -1;
   endfunction
 
   // Memory and directory
@@ -267,6 +314,9 @@ class home_node;
       if (vif.ack_valid) receive_ack(vif.ack, now);
     end
 
+    // Start the directed snoops that are due
+    start_timed_snoops(now);
+
     // Move transactions on and drive the channels
     advance(now);
     if (cfg.probe_percent != 0) maybe_probe(now);
@@ -303,6 +353,11 @@ class home_node;
       return;
     end
     requests[flit.msg]++;
+    if (stray_armed && flit.msg == stray_until) begin
+      stray_req_now = 1'b1;
+      stray_req_txn = flit.txn;
+      stray_req_cycle = now;
+    end
     case (flit.msg)
       REQ_WRITEBACK_DIRTY: begin
         writeback_active = 1'b1;
@@ -373,6 +428,7 @@ class home_node;
                     "WriteBackDirty of %h differs from the InvalidData its victim entry answered",
                     header.addr[39:6]));
     evict_common(AGENT_CORE, entry, header.addr[39:6], dirty, data);
+    if (dirty) trigger_snoops(AFTER_WRITEBACK, now);
     entry.core_victim_dirty = dirty;
     entry.core_victim_unseen = 1'b0;
     entry.core_victim_data = data;
@@ -451,6 +507,8 @@ class home_node;
     forget_core();
     snp_out = answering;
     core_attached = 1'b0;
+    detach_cycle = now;
+    trigger_snoops(AFTER_DETACH, now);
     ack = new();
     ack.flit = '0;
     ack.flit.msg = DAT_DETACH_ACK;
@@ -724,6 +782,7 @@ class home_node;
     bit         handoff;
     bit         failed;
     moesi_e     grant;
+    fill_plan   plan;
     transaction = entry.active;
     agent = transaction.requester;
     value = transaction.data_valid ? transaction.data : read_memory(line);
@@ -757,9 +816,15 @@ class home_node;
     end
     if (transaction.kind == REQ_UPGRADE) upgrade_fills++;
 
-    // Pick the grant and record the new holder
+    // Pick the grant and record the new holder. A planned Fill with err on some flits keeps its
+    // grant state on every flit but records no copy.
+    plan = agent == AGENT_CORE && fill_plans.exists(line) ? fill_plans[line] : null;
     failed = agent == AGENT_CORE && rng.chance(cfg.error_fill_percent);
-    if (failed) grant = ST_S;
+    if (plan != null) begin
+      failed = 1'b0;
+      foreach (plan.err[i]) if (plan.err[i]) failed = 1'b1;
+    end
+    if (failed && plan == null) grant = ST_S;
     else if (transaction.kind == REQ_READ_SHARED)
       grant = cfg.grant_exclusive && !other_holder(entry, agent) ? ST_E : ST_S;
     else grant = rng.chance(cfg.grant_modified_percent) ? ST_M : ST_E;
@@ -776,7 +841,11 @@ class home_node;
       end
     end
     entry.held = 1'b1;
-    if (agent == AGENT_CORE) begin
+    if (agent == AGENT_CORE && plan != null) begin
+      send_planned_fill(transaction.txn, grant, plan, value, now);
+      fill_plans.delete(line);
+      core_granted(transaction, line);
+    end else if (agent == AGENT_CORE) begin
       send_fill(transaction.txn, grant, failed, value, now);
       core_granted(transaction, line);
     end else begin
@@ -854,6 +923,62 @@ class home_node;
     end
   endfunction
 
+  // Send the flits in plan order, each at least its gap after the one before. A flit with err
+  // carries zero data.
+  function void send_planned_fill(txn_id_t txn, moesi_e grant, fill_plan plan, bit [511:0] value,
+                                  longint unsigned now);
+    longint unsigned ready;
+    bit              failed;
+    ready = now;
+    failed = 1'b0;
+    foreach (plan.order[i]) begin
+      dat_entry flit;
+      int unsigned beat;
+      beat = plan.order[i];
+      ready += plan.gap[i];
+      flit = new();
+      flit.flit = '0;
+      flit.flit.msg = DAT_FILL;
+      flit.flit.txn = txn;
+      flit.flit.beat = 3'(beat);
+      flit.flit.state = grant;
+      flit.flit.err = plan.err[beat];
+      flit.flit.data = plan.err[beat] ? 64'h0 : value[beat*64+:64];
+      flit.ready_at = ready;
+      flit.deadline = '1;
+      dat_queue.push_back(flit);
+      if (plan.err[beat]) failed = 1'b1;
+    end
+    if (failed) error_fills++;
+  endfunction
+
+  // Directed snoops
+  function void trigger_snoops(snoop_trigger_e trigger, longint unsigned now);
+    foreach (timed_snoops[i]) begin
+      if (timed_snoops[i].scheduled || timed_snoops[i].trigger != trigger) continue;
+      timed_snoops[i].scheduled = 1'b1;
+      timed_snoops[i].due = now + timed_snoops[i].offset;
+    end
+  endfunction
+
+  function void start_timed_snoops(longint unsigned now);
+    foreach (timed_snoops[i]) begin
+      timed_snoop snoop;
+      home_line   entry;
+      snoop = timed_snoops[i];
+      if (!snoop.scheduled || snoop.sent || snoop.due != now) continue;
+      snoop.sent = 1'b1;
+      entry = get_line(snoop.line);
+      if (entry.active != null || entry.queue.size() != 0 || holder(entry, AGENT_CORE)) begin
+        tb_log::fail($sformatf("directed snoop of %h, which is busy or held", snoop.line));
+        continue;
+      end
+      if (snp_credits.available == 0 || snp_queue.size() != 0)
+        tb_log::info($sformatf("directed snoop of %h waits for the SNP channel", snoop.line));
+      start_probe(snoop.line, snoop.msg, now);
+    end
+  endfunction
+
   // Stray snoops to lines the cache does not hold
   function void maybe_probe(longint unsigned now);
     home_line  entry;
@@ -894,7 +1019,8 @@ class home_node;
   function void drive(longint unsigned now);
     bit urgent;
     vif.home_link_up = link_up;
-    vif.req_credit = req_return.pulse(now, cfg.hold_req_credits);
+    vif.req_credit = req_return.pulse(now, cfg.hold_req_credits && req_credits_let_through == 0);
+    if (vif.req_credit && cfg.hold_req_credits) req_credits_let_through--;
     vif.srsp_credit = srsp_return.pulse(now, cfg.hold_srsp_credits);
     vif.ack_credit = ack_return.pulse(now, cfg.hold_ack_credits);
 
@@ -916,9 +1042,14 @@ class home_node;
       monitor_snoop_sent(snoop);
     end
 
-    // Send one DAT flit
+    // Send one DAT flit, a stray one first
     vif.dat_valid = 1'b0;
     vif.dat = '0;
+    if (send_stray(now)) begin
+      stray_req_now = 1'b0;
+      return;
+    end
+    stray_req_now = 1'b0;
     urgent = evict_ack_due(now);
     if (urgent) dat_credits.update('1);
     if (dat_credits.available != 0 && dat_queue.size() != 0 &&
@@ -939,6 +1070,29 @@ class home_node;
 
   // Stop the random DAT idle and the credit delay once the EvictAcks still queued need every
   // cycle left before the nearest deadline. The delayed credits have already come back from the cache.
+  function bit send_stray(longint unsigned now);
+    dat_flit_t flit;
+    if (!stray_armed || stray_flits.size() == 0) return 1'b0;
+    if (dat_credits.available == 0) begin
+      stray_skipped++;
+      if (stray_req_now) stray_armed = 1'b0;
+      return 1'b0;
+    end
+    flit = stray_flits[stray_sent % stray_flits.size()];
+    if (stray_rotate) flit.txn = 4'(stray_sent % 8);
+    if (stray_req_now) begin
+      flit.txn = stray_req_txn;
+      stray_armed = 1'b0;
+    end
+    dat_credits.available--;
+    vif.dat_valid = 1'b1;
+    vif.dat = flit;
+    stray_sent++;
+    strays_sent.push_back(flit);
+    stray_cycles.push_back(now);
+    return 1'b1;
+  endfunction
+
   function bit evict_ack_due(longint unsigned now);
     longint unsigned waiting;
     waiting = 0;
@@ -968,6 +1122,8 @@ class home_node;
         tb_log::check(now <= flit.deadline, $sformatf(
                       "home model sent EvictAck txn %0d late", flit.flit.txn));
         txn_open[flit.flit.txn] = 1'b0;
+        evict_ack_cycle = now;
+        trigger_snoops(AFTER_EVICT_ACK, now);
       end
       DAT_ATTACH_ACK: begin
         attach_pending = 1'b0;
@@ -977,6 +1133,13 @@ class home_node;
       DAT_FILL: begin
         fill_record record;
         fill_flits_sent++;
+        if (stray_after_fill >= 0 && int'(flit.flit.txn) == stray_after_fill) begin
+          stray_fill_flits++;
+          if (stray_fill_flits == 8) begin
+            stray_armed = 1'b1;
+            stray_after_fill = -1;
+          end
+        end
         record = fill_by_txn[flit.flit.txn[2:0]];
         if (record_fills) fill_flit_cycles.push_back(now);
         if (record_fills && record != null) begin

@@ -155,6 +155,9 @@ package bb_l1d_tb_tests_pkg;
         "release_starve_ack": release_credit_starve(2);
         "release_mshr_fence": release_mshr_fence();
         "release_dirty_conflicts": release_dirty_conflicts();
+        "power_down_snoop_crossing": power_down_snoop_crossing();
+        "dat_before_request": dat_before_request();
+        "fill_error_partial": fill_error_partial();
         default: tb_log::fail($sformatf("unknown test %s", name));
       endcase
       env.monitor.report();
@@ -1625,5 +1628,6 @@ package bb_l1d_tb_tests_pkg;
     `include "bb_l1d_tb_latency.svh"
     `include "bb_l1d_tb_regs.svh"
     `include "bb_l1d_tb_release.svh"
+    `include "bb_l1d_tb_repairs.svh"
   endclass
 endpackage
