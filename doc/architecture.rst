@@ -616,7 +616,7 @@ Event                 Source             Counted
 ``snoop_data``        snoop controller   every response with data
 ``writeback``         victim buffer      every WriteBackDirty sent
 ``evict_clean``       victim buffer      every EvictClean sent
-``fill_flit``         MSHR file          every Fill flit
+``fill_flit``         MSHR file          every Fill flit taken by a waiting MSHR
 ``mshr_full``         MSHR file          every cycle with every MSHR busy
 ===================== ================== ==========================================================
 

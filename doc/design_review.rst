@@ -401,14 +401,14 @@ The home node's documents were reviewed by a reviewer who had no part in the des
    * - 8
      - A memory error on a later beat of a Fill that streams from memory leaves the earlier flits sent without ``err``, so the Fill cannot carry one error flag on every flit.
      - data corruption with a memory that reports errors late
-     - A Fill takes the errors of the beats that have arrived when its first flit leaves, so a Fill sent from the line buffer carries the error of any beat. A streamed Fill leaves with its first beat, so a later error only sets ERROR.MEM_READ, and the *Bushbaby home node interface specification* asks for a memory that fails a burst from its first beat. Not fixed for the streamed Fill.
-     - ``read_error_beat`` (error on beat 0 of a streamed Fill, on beat 5 of a streamed Fill, on beat 0 of a Fill from the line buffer), ``read_error_late_buffered`` (error on beat 5 of a Fill from the line buffer, which the first version of the fix missed)
-     - passes; the streamed case is open and listed in the README
+     - A Fill is an error fill when any of its flits has ``err``. A Fill sent from the line buffer carries the error of every beat. A streamed Fill sends every flit from the second cycle after a failed beat with ``err`` and zero data, a second delta takes the requester out of the snoop filter again, and the cache installs nothing and answers what still waits with ``err``.
+     - ``read_error_beat`` (error on beat 0 of a streamed Fill, on beat 5 of a streamed Fill, on beat 0 of a Fill from the line buffer), ``read_error_late_buffered`` (error on beat 5 of a Fill from the line buffer, which the first version of the fix missed), ``read_error_late_streamed``, ``sys_read_error_late``, and ``fill_error_partial`` of the L1D
+     - passes
    * - 9
      - DetachAck could leave while a snoop sent before the Detach was still unanswered, and the cache may stop its clock on DetachAck.
      - deadlock
-     - A Detach at the head of the eviction FIFO marks its cache detached at once, and DetachAck waits until the cache's snoop sequencer has nothing outstanding.
-     - ``detach_snoop_cross`` (58 answer delays, before and after the Detach reaches the home), and a check in every test that no DetachAck arrives while a snoop is unanswered
+     - A Detach at the head of the eviction FIFO marks its cache detached, and DetachAck waits until the cache is marked detached and its snoop sequencer has no snoop open, queued or being issued. The first fix waited for an open or queued snoop only, so a snoop issued in the cycle in which the Detach reached the head could leave with the DetachAck.
+     - ``detach_snoop_cross`` (58 answer delays, before and after the Detach reaches the home), ``detach_ack_snoop_race`` (the ReadUnique, the EvictClean and the Detach swept cycle by cycle), the protocol model's check that a detached cache has no snoop to answer (``make model``), and a check in every test that no DetachAck arrives while a snoop is unanswered or in the cycle of a snoop
      - passes
    * - 10
      - When every way of a set is taken by lines that no cache evicts, a request that needs an entry in that set waits for ever.
@@ -549,4 +549,80 @@ The back-invalidation and the endpoint-reset design were reviewed before their R
      - documentation gap
      - The Endpoint reset section of the interface specification now gives each outcome.
      - ``endpoint_reset_writeback_staging``, ``random_endpoint_reset``
+     - passes
+
+Review of the Detach, DAT and read-error rules
+-----------------------------------------------
+
+The rules for power-down ready, the DetachAck, DAT that arrives before its request, a Fill that fails on a later flit and a reset of one block while its link partner keeps running were reviewed again from the requirements and the two specifications alone. The reviewer's cases are below. The Status column gives the result of the tests on the default, noamo and nofilter builds where they apply.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - R1
+     - The home specification put ``err`` on every Fill flit that leaves in or after the cycle of a failed R beat. A flit that leaves in that cycle or the next was loaded into the output flops before the beat arrived, so no design can meet the rule within the 2-cycle R to DAT figure.
+     - unclear specification
+     - Every flit that leaves from the second cycle after the failed beat carries ``err`` with zero data, the failed beat's own flit included, and a flit that leaves earlier carries the data of an OKAY beat.
+     - ``read_error_late_streamed``, ``read_error_beat``, the engine checker's failed-Fill assertions
+     - passes
+   * - R2
+     - A snoop arrives one cycle before the DetachAck and, without the duplicate tags, is answered two cycles after it. Power-down ready must wait for that answer, and the snoop must not count as one while detached.
+     - hang with another home
+     - Power-down ready needs the snoop controller idle, no SNP flit arriving and the SRSP output register empty. The detached flag that sets SNOOP_DETACHED is read in the SNP arrival cycle.
+     - ``power_down_snoop_crossing`` (snoops up to three cycles before the Detach and in its cycle, SRSP credits held back or returned late)
+     - passes
+   * - R3
+     - The output clamp of a powered-off block is released after ``rst_ni`` rises. The block then returns its SNP and DAT credits into the clamp and never gets its AttachAck.
+     - hang
+     - The specification asks you to release the clamp while ``rst_ni`` is still low.
+     - none, a rule for the integrator
+     - not applicable
+   * - R4
+     - The I/O agent sends a WriteUnique header and three data flits, then a ReadOnce. The specification gave no outcome.
+     - data corruption after a protocol error of the agent
+     - Not fixed. The Errors table of the home specification now says that the staging buffer takes the next data flits of the port as the missing beats, and the README lists it.
+     - none
+     - open
+   * - R5
+     - A writeback line is freed in the cycle between the release of a cache's reset and its link-up, and the credit pulse for it would be counted on top of the initial credits.
+     - unclear specification
+     - The home sends no credit pulse while a port's link-up input is low, and the specification now says so. The credits of that line are part of the initial credits.
+     - the cache agents' check that no credit returns while the link-up is low, in every home test
+     - passes
+   * - R6
+     - A load is accepted and an APB access is open when ``rst_ni`` is asserted. The load never responds and the APB access never ends.
+     - unclear specification
+     - The specification asks you to reset the core and the APB requester with the block.
+     - none, a rule for the integrator
+     - not applicable
+   * - R7
+     - An SC accepted one cycle before a SnpInvalid of its line arrives is performed first, while the Outcomes table said that the snoop goes first for an atomic in progress.
+     - unclear specification
+     - The row now says that an atomic accepted after the SNP arrival cycle is performed after the snoop, and one accepted in or before that cycle may take effect before it.
+     - none new
+     - not applicable
+   * - R8
+     - A load whose dword came in a good flit is answered late, and the failing flit of its Fill arrives before the answer. The ports cannot show whether it was answered.
+     - unclear specification
+     - Such a load may return its dword or ``err``, and both are correct. An LR is answered only after the install, so it is no longer named there.
+     - ``fill_error_partial``
+     - passes
+   * - R9
+     - The home returns ACK credits 40 cycles after each ACK, and the ACK held for an LR waits for a credit past the 34 cycles given for the hold.
+     - unclear specification
+     - The bound of 34 cycles after the LR's response holds when an ACK credit is there.
+     - none
+     - not applicable
+   * - R10
+     - The architecture counted every Fill flit in FILL_FLIT, while the register page counts only flits taken by a waiting MSHR.
+     - wrong report
+     - The architecture's event table now matches the register page, which is what the design counts.
+     - ``dat_before_request`` (FILL_FLIT unchanged by stray flits)
      - passes

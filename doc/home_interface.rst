@@ -3,7 +3,7 @@ Bushbaby home node interface specification
 
 The Bushbaby home node (``bb_home``) is the directory home for four Bushbaby-L1D caches. It serializes their requests per line, keeps a snoop filter that records which caches hold each line, snoops only those caches, moves lines between caches and memory, and performs the atomics of caches built without ``AMO_EN``. It also serves one I/O port with non-caching reads and writes. You can use it alone: each cache port is the home end of the L1D's fabric link, the memory side is an AXI4 manager, and a port whose link-up input stays low is simply unused. This page gives everything that can be seen at its ports and registers. Where requests can meet on one line or resource, it gives the outcome, or says that the order is free.
 
-The block has one clock (``clk_i``, 80 MHz) and one active-low asynchronous reset (``rst_ni``). Every output is driven from a flop. Every input may arrive up to 3.75 ns after the clock edge.
+The block has one clock (``clk_i``, 80 MHz) and one active-low asynchronous reset (``rst_ni``). Every output is driven from a flop. Every input may arrive up to 3.75 ns after the clock edge, and every input of a cache port or the I/O port up to 8.75 ns.
 
 Ports
 -----
@@ -86,10 +86,10 @@ grant S or E for ReadShared, E or M for ReadUnique, M for see Coherence below
 UpgradeGrant
 snoop with SnpShared for ReadShared and SnpInvalid for    see Coherence below; the requester is answered only after every snoop response
 ReadUnique, Upgrade and AtomicUncached
-record no copy after an error fill                        the requester is not added to the snoop filter when the memory read fails
+record no copy after an error fill                        the requester is not added to the snoop filter when the memory read fails, or is removed again when its Fill had already started (see Memory port)
 never block SNP or SRSP behind REQ                        snoops leave from per-cache sequencers and every SRSP flit sinks into a line buffer reserved with the transaction
 never snoop a detached cache, forget it on Attach         a detached cache's presence bits are masked at every lookup and its queued snoops end as answered Invalid
-take a snoop response that crosses a Detach               the response is taken as usual, and the DetachAck waits for it, so the cache never stops its clock with a snoop unanswered
+take a snoop response that crosses a Detach               a Detach takes effect when it reaches the head of its port's header queue, so a snoop can still leave up to 3 cycles after the Detach flit when no eviction header of that cache waits ahead of it. Its response is taken as usual, and the DetachAck waits for it
 AtomicUncached: snoop every holder, operate, AtomicData   see Coherence below
 ========================================================= ====================================================================================
 
@@ -144,7 +144,9 @@ The memory port is an AXI4 manager with a 40-bit address, 64-bit data and 4-bit 
 * A read of a line is not issued while a write of that line is queued, in progress or waiting for its B response, and a second write of a line follows the first in order. Writes of one line therefore reach memory in decision order, and a read sees the last decided write.
 * Memory is read only when the snoop filter says that memory is current, or once the owner has answered without data. It is never read speculatively.
 
-An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill (every flit with ``err`` set and zero data), an error ReadData, an error AtomicData or an error Comp. No copy is recorded for the requester, the ACK of an error Fill is still awaited, and nothing is written to memory for a failed AtomicUncached or WriteUnique. A Fill takes its error from the R beats that have arrived when its first flit leaves, and every flit of it then carries that error. A Fill that streams from memory sends its first flit with the first R beat, so an error on a later beat of such a Fill sets ERROR.MEM_READ, but the Fill goes out without ``err`` and with the data as read. You must therefore use a memory that reports a failed read on the first beat of the burst (see the README's known issues). A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
+An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill, an error ReadData, an error AtomicData or an error Comp. ReadData, AtomicData and Comp leave only after their burst has ended, so every flit of them carries ``err`` with zero data. A Fill whose first flit leaves after the error has been seen also carries ``err`` on every flit. A Fill that streams from memory can start before its burst has ended. From the second cycle after a failed R beat arrives, every flit of that Fill that leaves carries ``err`` with zero data, the flit of the failed beat included. A flit that leaves before then carries the data of an OKAY beat. The cache then treats the whole Fill as an error fill (see the *Bushbaby-L1D interface specification*, DAT).
+
+No copy is recorded for the requester. If the grant was already recorded in the snoop filter when the first flit of the Fill left, the home removes the requester again. The open grant holds the line until the ACK, so no other request sees that record. The ACK of an error Fill is still awaited, and nothing is written to memory for a failed AtomicUncached or WriteUnique. A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
 
 Coherence
 ---------
@@ -195,12 +197,14 @@ Errors
 =========================================================================== =====================================================================
 Case                                                                        Behavior
 =========================================================================== =====================================================================
-memory read error                                                           error Fill, ReadData or AtomicData, ACK still awaited, no holder recorded, ERROR.MEM_READ
+memory read error                                                           error Fill, ReadData, AtomicData or Comp (see Memory port), ACK still awaited, no holder recorded, ERROR.MEM_READ
 memory write error                                                          ERROR.MEM_WRITE, the data is lost
 request on a transaction ID that is already open, or above 7 from a cache   flit dropped, credit returned, ERROR.PROTOCOL with the port number
 ACK that matches no open grant                                              flit dropped, credit returned, ERROR.PROTOCOL with the port number
 SRSP while no snoop to that cache is outstanding, or for another line       flit dropped, credit returned, ERROR.PROTOCOL with the port number
 WriteBackDirty data flit without its header, or a header cut short          flits dropped, credits returned, ERROR.PROTOCOL with the port number
+WriteUnique data flit without its header                                    flit dropped, credit returned, ERROR.PROTOCOL with port 4
+WriteUnique whose data flits stop before beat 7                             not detected. The staging buffer takes the port's next data flits as the missing beats, and a WriteUnique header that arrives meanwhile is dropped with its credit returned and ERROR.PROTOCOL with port 4
 APB access to an unmapped address                                           PSLVERR
 =========================================================================== =====================================================================
 
@@ -250,12 +254,14 @@ Reset
 
 ``rst_ni`` is asserted asynchronously and released through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop, every queue and every transaction. While the block is in reset every output valid, ready and credit return is low, so no port accepts a transfer. After reset the home clears its snoop filter, one set per cycle, and raises its link-up outputs when the walk is done (512 cycles). STATUS.READY then reads 1. The contents of memory are kept.
 
-A reset of the home loses every line the caches hold. When the home's link-up falls, the L1D specification requires each cache to be reset too, so the home and its caches leave reset together.
+A reset of the home loses every line the caches hold, and every cache and the I/O agent must be reset with it. The L1D specification requires this of each cache when the home's link-up falls, so the home and its caches leave reset together.
 
 Endpoint reset
 ~~~~~~~~~~~~~~
 
-A link-up input that falls while the home runs means that the device at that port is being reset. The home then resets its own end of the port: its ingress queues are emptied, its credit counters are zero, an incomplete WriteBackDirty is dropped, the port's requests that wait in the request table are dropped, and its open grants are released. A WriteBackDirty that has entered the eviction queue (its EvictAck is sent in that cycle) is kept and written. One that has not yet entered it is dropped with its data, even when its last flit has arrived, and its line stays recorded to the cache, so the line counts as lost if the cache owned it. No flit is taken or sent on that port while its link-up input is low. When the link-up rises again, the home returns its initial credits as at the first link-up, less the 8 data credits of a writeback line that the home still holds, and returns those when the line is written. The home's own link-up output stays high throughout.
+A link-up input that falls while the home runs means that the device at that port is being reset. That device must assert its reset synchronously to ``clk_i`` (see the *Bushbaby-L1D interface specification*, Reset). The home's sign-off times every input of a cache port or the I/O port (link-up, valids, flits and credit returns) with the input delay given at the top of this page, which is the clock period less the 3.75 ns output delay of the partner. A fall of these inputs at such a reset is therefore taken as an ordinary change within the cycle.
+
+When the link-up falls, the home resets its own end of the port: its ingress queues are emptied, its credit counters are zero, an incomplete WriteBackDirty is dropped, the port's requests that wait in the request table are dropped, and its open grants are released. A WriteBackDirty that has entered the eviction queue (its EvictAck is sent in that cycle) is kept and written. One that has not yet entered it is dropped with its data, even when its last flit has arrived, and its line stays recorded to the cache, so the line counts as lost if the cache owned it. No flit is taken on that port while its link-up input is low, and none is sent from the cycle after it falls. The home sends no credit pulse on the port while its link-up input is low. When the link-up rises again, the home returns its initial credits as at the first link-up, less the 8 data credits of a writeback line that the home still holds, and returns those when the line is written. The home's own link-up output stays high throughout.
 
 From the cycle its link-up input falls, the cache counts as detached, and the lines it held as lost, until it is attached again. The home handles those lines as follows.
 

@@ -55,7 +55,7 @@ Port                                 Dir    Type           Meaning
 ``l1d_apb_pready_o``, ``_prdata_o``  out    APB4           register access response
 ``l1d_apb_pslverr_o``                out    logic          register access error
 ``l1d_irq_o``                        out    logic          high while an enabled sticky error is set
-``l1d_pwr_down_ready_o``             out    logic          high while the block is detached after POWER_DOWN
+``l1d_pwr_down_ready_o``             out    logic          high once the block is DETACHED after POWER_DOWN and has answered every snoop that arrived before the DetachAck
 ==================================== ====== ============== ==================================================
 
 The core-port types are defined in the package ``bb_l1d_pkg`` and the fabric flit types in ``bb_fabric_pkg``, which the home node shares. The first field listed below is the most significant.
@@ -108,7 +108,7 @@ A load accepted in cycle N that hits responds in cycle N+2 when its way predicti
 Ordering
 ~~~~~~~~
 
-The cache implements RVWMO. Stores enter an 8-entry store buffer and may be performed out of order with respect to stores to other dwords. A load sees the youngest older store to its bytes, either from the store buffer or from the cache. LR, SC, AMO and FENCE are performed only when the store buffer is empty and no miss of the core is pending, and the port stays closed until their response, so each of them orders all older and younger accesses. The ``aq`` and ``rl`` bits are therefore always satisfied and need no further action.
+The cache implements RVWMO. Stores enter an 8-entry store buffer and may be performed out of order with respect to stores to other dwords. A load sees the youngest older store to its bytes, either from the store buffer or from the cache. LR, SC, AMO and FENCE are performed only when the store buffer is empty and no miss of the core is pending. The port stays closed until their response, and it can take a request in the cycle of that response. Each of them therefore orders all older and younger accesses, and the ``aq`` and ``rl`` bits are always satisfied and need no further action.
 
 Fabric port
 -----------
@@ -132,7 +132,7 @@ ACK              home                       1 to 31
 
 The cache counts at most 31 credits per channel, so the home must never hold more than 31 of its own credits outstanding at the cache.
 
-Each end drives a link-up level. ``l1d_home_link_up_o`` is low during reset and rises in the first cycle after the reset is released. A receiver returns its initial credits, one pulse per cycle, only after it sees the other end's link-up high. The counters of the credits it holds stay at zero while the other end's link-up is low. The two ends may therefore leave reset in different cycles without losing credits. If the home's link-up falls while the cache is out of reset, the cache must be reset too.
+Each end drives a link-up level. ``l1d_home_link_up_o`` is low during reset and rises at the third rising edge of ``clk_i`` after ``rst_ni`` rises. A receiver returns its initial credits, one pulse per cycle, only after it sees the other end's link-up high. The counters of the credits it holds stay at zero while the other end's link-up is low. The two ends may therefore leave reset in different cycles without losing credits. If the home's link-up falls while the cache is out of reset, the cache must be reset too.
 
 The cache returns a DAT credit in the cycle after each DAT flit, because every DAT flit sinks in its arrival cycle. It returns the SNP credit with the last SRSP flit of the snoop's response.
 
@@ -220,7 +220,7 @@ any          dirty victim entry   unchanged      InvalidData
 any          clean victim entry   unchanged      Invalid
 ============ ==================== ============== =============================================
 
-A line is in I when it is not valid in the cache, even while a miss of this cache for it is outstanding. A line in a victim entry is waiting for the home's acknowledgement of its WriteBackDirty or EvictClean. The victim entry is answered as shown and stays until its acknowledgement, so the writeback that follows a snoop is stale. A snoop that waits for SRSP credits is answered for the state of its line when the credits are there. When the line has left the cache in the wait and its eviction has been acknowledged, the answer is Invalid.
+A line is in I when it is not valid in the cache, even while a miss of this cache for it is outstanding. A line in a victim entry is waiting for the home's acknowledgement of its WriteBackDirty or EvictClean. The victim entry is answered as shown and stays until its acknowledgement, so the writeback that follows a snoop is stale. A snoop that waits for SRSP credits is answered for the state of its line when the credits are there. When the line has left the cache in the wait and its eviction has been acknowledged, the answer is Invalid. A snoop that arrives with at least 8 SRSP credits is ordered before every access accepted after its arrival cycle.
 
 Snoop latency is counted from the cycle in which the SNP flit is valid at the input to the cycle in which the last SRSP flit is valid at the output. It is bounded as follows, provided the cache holds at least 8 SRSP credits when the snoop arrives. A snoop never waits for the core, for a miss or for REQ.
 
@@ -248,7 +248,9 @@ Field       Bits   Meaning
 ``data``    64     Fill data, or the old value for AtomicData
 =========== ====== ============================================================
 
-A Fill is 8 flits. Their beats may come in any order and may interleave with flits of other transactions. Every flit of one Fill carries the same ``state`` and the same ``err``. A Fill whose flits have ``err`` set is an error fill. UpgradeGrant, EvictAck, AtomicData, DetachAck and AttachAck are one flit each.
+A Fill is 8 flits. Their beats may come in any order and may interleave with flits of other transactions. Every flit of one Fill carries the same ``state``. A Fill is an error fill when any of its flits has ``err`` set, and the cache ignores the data of a flit with ``err``. The flits that arrive before the first one with ``err`` carry good data. A merged load whose dword arrives in such a flit responds with that dword, or with ``err`` when the failing flit arrives before its response has left, and both are correct. UpgradeGrant, EvictAck, AtomicData, DetachAck and AttachAck are one flit each.
+
+A transaction waits for DAT from the cycle after its REQ flit until its last DAT flit.
 
 ACK
 ~~~
@@ -260,7 +262,7 @@ Field       Bits   Meaning
 ``line``    34     line address
 =========== ====== ============================================================
 
-The cache sends exactly one ACK after every Fill, error fills included, and after every UpgradeGrant. The home matches the ACK by its line address. An MSHR can be reused while the ACKs of two of its earlier grants still wait, one for an ACK credit and one held for an LR (see LR and SC below), so up to three grants with one ID can be open at once.
+The cache sends exactly one ACK after every Fill, error fills included, and after every UpgradeGrant. The ACK of a Fill is sent once the line is installed, which can wait for a free victim entry and so for EvictAcks. Its delay after the Fill therefore has no bound. The home matches the ACK by its line address. An MSHR can be reused while the ACKs of two of its earlier grants still wait, one for an ACK credit and one held for an LR (see LR and SC below), so up to three grants with one ID can be open at once.
 
 Home obligations
 ~~~~~~~~~~~~~~~~
@@ -275,7 +277,7 @@ The cache is correct only with a home that meets all of the following.
 * It snoops with SnpShared for a ReadShared and with SnpInvalid for a ReadUnique, an Upgrade or an AtomicUncached, and it waits for every response before it answers the requester.
 * It records no copy for this cache after an error fill.
 * It never blocks SNP or SRSP behind REQ, never snoops a detached cache, and on Attach forgets every line and transaction of this cache.
-* It sends no snoop to this cache after it has received Detach. A snoop that it sent before can cross the Detach, and the cache still answers it, with Invalid because a detaching cache holds no line, so the home must take that response.
+* It sends no snoop to this cache in or after the cycle in which it sends DetachAck. A snoop that it sent before can cross the Detach. The cache answers such a snoop before it raises ``l1d_pwr_down_ready_o``, with Invalid because a detaching cache holds no line, so the home must take that response.
 * For an AtomicUncached it snoops every holder including this cache with SnpInvalid, performs the operation on memory and returns the old dword in AtomicData. No ACK follows.
 
 The home's directory must follow these rules, which the protocol model checks.
@@ -307,7 +309,7 @@ A snoop and this cache's own Upgrade for a line in S or O       the state in the
 A snoop and a line that was granted but not yet acknowledged    cannot happen, because the home holds the line until the ACK
 A snoop and a victim entry                                      answered from the entry as in the snoop table, its writeback is then stale
 A snoop between an LR and its SC                                the reservation is cleared and the SC fails
-A snoop and an AMO, LR or SC in progress on the line            the snoop goes first and the atomic is performed afterwards
+A snoop and an AMO, LR or SC on the line                        an atomic accepted after the cycle in which the SNP flit arrives is performed after the snoop, one accepted in or before that cycle may take effect before it
 A FLUSH or POWER_DOWN and misses in flight                      the port closes, the walk starts once every miss and buffered store is done
 Snoops during a flush                                           they are answered as usual, with the same latency
 Responses of different operations                               the order is free
@@ -319,7 +321,7 @@ controller
 LR and SC
 ~~~~~~~~~
 
-LR obtains the line in E or M, returns the dword and sets a reservation on the line. SC succeeds when the reservation is still set for its line and the line is still E or M. The reservation is cleared by the SC, by a later LR, by a snoop that hits the line, by the line's eviction, by a flush and by reset. When an LR caused a fill, the cache holds that fill's ACK for up to 32 cycles, until the SC completes or another atomic is accepted. The home keeps the line meanwhile, so a contended LR/SC loop makes progress without any snoop being delayed.
+LR obtains the line in E or M, returns the dword and sets a reservation on the line. SC succeeds when the reservation is still set for its line and the line is still E or M. The reservation is cleared by the SC, by a later LR, by a snoop that hits the line, by the line's eviction, by a flush and by reset. When an LR caused a fill, the cache holds that fill's ACK until the SC completes or another atomic is accepted, at most 34 cycles after the LR's response when an ACK credit is there. The home keeps the line meanwhile, so a contended LR/SC loop makes progress without any snoop being delayed.
 
 Registers
 ---------
@@ -331,35 +333,39 @@ Power-down and attach
 
 After reset the block is not attached, the core port is closed and STATUS reads ATTACHING. Once both link-up levels are high it sends Attach and opens the port when AttachAck arrives.
 
-A FLUSH command closes the core port and waits until every buffered store, every replay and every miss of the core is done. It then walks the 128 sets and evicts every valid line through the victim buffer (WriteBackDirty for M and O, EvictClean for E and S). Snoops are answered throughout. Once the last eviction is acknowledged, the port opens again and the block stays ATTACHED with every line invalid.
+The core port closes in the cycle after the write of FLUSH or POWER_DOWN completes (PREADY high). A request taken before then is finished before the walk starts.
 
-A POWER_DOWN command performs the same flush and then sends Detach once the victim buffer and the MSHRs are empty. On DetachAck the block is DETACHED and raises ``l1d_pwr_down_ready_o``. The port stays closed. You may then stop the clock and remove power. An ATTACH command rejoins a detached block without a reset. A reset also rejoins it, as described below.
+A FLUSH command waits until every buffered store, every replay and every miss of the core is done. It then walks the 128 sets and evicts every valid line through the victim buffer (WriteBackDirty for M and O, EvictClean for E and S). Snoops are answered throughout. Once the last eviction is acknowledged, the port opens again and the block stays ATTACHED with every line invalid.
+
+A POWER_DOWN command performs the same flush and then sends Detach once the victim buffer and the MSHRs are empty. On DetachAck the block is DETACHED and the port stays closed. A snoop that arrived before the DetachAck is still answered, and ``l1d_pwr_down_ready_o`` rises once the last SRSP flit of every such snoop has left. You may then stop the clock and remove power. While power is off, clamp every output to 0, so that the home sees the link fall and resets its endpoint, and hold ``rst_ni`` low until power and ``clk_i`` are back. Turn the clamp on from a flop on ``clk_i`` before the clock stops, as the synchronous reset under Reset, because the home takes the fall of the link-up like any other input. Release it while ``rst_ni`` is still low, because a block that leaves reset behind the clamp returns its SNP and DAT credits into it. The block then leaves reset and attaches as after power-up.
+
+An ATTACH command rejoins a detached block without a reset. A reset also rejoins it, as described below.
 
 Errors
 ------
 
-=============================================================== =====================================================================
-Case                                                            Behavior
-=============================================================== =====================================================================
-Fill with ``err``                                               nothing is installed, merged loads respond with ``err``, merged stores are dropped, the ACK is still sent, sticky FILL_ERROR
-AtomicData with ``err``                                         the AMO responds with ``err``, sticky FILL_ERROR
-EvictAck with ``err``                                           the entry is freed, sticky EVICT_ACK_ERROR
-DAT flit that matches no waiting transaction                    dropped, its credit returned, sticky DAT_UNEXPECTED
-SNP while detached                                              answered Invalid, sticky SNOOP_DETACHED
-AMO, LR or SC with strobes other than 0x0F, 0xF0 or 0xFF        no access, response with ``err``
-LOAD, AMO, LR or SC with no strobes                             no access, response with ``err``
-STORE with no strobes                                           dropped, sticky STORE_STROBE
-APB access to an unmapped address or an illegal command         PSLVERR
-=============================================================== =====================================================================
+=================================================================== =====================================================================
+Case                                                                Behavior
+=================================================================== =====================================================================
+Fill with ``err`` on any flit                                       nothing is installed, every waiting load, LR or AMO not yet answered responds with ``err``, waiting stores are dropped, the LR sets no reservation, the ACK is still sent, sticky FILL_ERROR
+AtomicData with ``err``                                             the AMO responds with ``err``, sticky FILL_ERROR
+EvictAck with ``err``                                               the entry is freed, sticky EVICT_ACK_ERROR
+DAT flit that matches no waiting transaction                        dropped, its credit returned, sticky DAT_UNEXPECTED
+SNP while STATUS reads DETACHED, or ATTACHING with no Attach sent   answered Invalid, sticky SNOOP_DETACHED
+AMO, LR or SC with strobes other than 0x0F, 0xF0 or 0xFF            no access, the reservation is left as it is, response with ``err``
+LOAD, AMO, LR or SC with no strobes                                 no access, the reservation is left as it is, response with ``err``
+STORE with no strobes                                               dropped, sticky STORE_STROBE
+APB access to an unmapped address or an illegal command             PSLVERR
+=================================================================== =====================================================================
 
-``l1d_irq_o`` is high while any sticky error bit is set whose enable bit is set.
+A snoop that arrives after the Attach has left is answered as usual. ``l1d_irq_o`` is high while any sticky error bit is set whose enable bit is set.
 
 Reset
 -----
 
-The reset is asserted asynchronously and released on the clock through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop. Every line becomes I, the MSHRs, victim buffer and store buffer are emptied, every credit counter is zero and the block is not attached (STATUS reads ATTACHING). RAM contents are kept and ignored. No port accepts a transfer while the logic behind it is in reset: ready, credit returns and every valid output are low.
+The reset takes effect asynchronously and is released on the clock through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop. Every line becomes I, the MSHRs, victim buffer and store buffer are emptied, every credit counter is zero and the block is not attached (STATUS reads ATTACHING). RAM contents are kept and ignored. No port accepts a transfer while the logic behind it is in reset: ready, credit returns and every valid output are low.
 
-The block has one clock domain, so a reset of the block alone resets all of it. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives.
+The block has one clock domain, so a reset of the block alone resets all of it. Reset the core and the APB requester with it, because an access in progress when the reset is asserted gets no response. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives. For such a reset you must assert ``rst_ni`` synchronously to ``clk_i``, launched by a flop on ``clk_i`` and arriving within the 3.75 ns of every input. The path from ``rst_ni`` through the reset synchronizer and the asynchronous clears to every output is then timed in the block's sign-off, with no exception on ``rst_ni``, so every output that the reset clears changes within 8.75 ns of the clock edge. The home times its cache-port inputs against that figure.
 
 Build options
 -------------

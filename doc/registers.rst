@@ -35,15 +35,20 @@ until the AttachAck arrives. The block
 is then ATTACHED and the core port opens. You do not need to write any register for this.
 
 To write back every dirty line and empty the cache while the block stays attached, write FLUSH to CMD.
-The core port closes, the block waits until the pipeline and the MSHRs are idle, evicts every valid
-line set by set, and reopens the port once the victim buffer is empty. Poll STATUS until FLUSHING
-clears.
+The core port closes in the cycle after the write completes (PREADY high), and a request taken
+before then is finished before the walk starts. The block waits until the pipeline and the MSHRs are
+idle, evicts every valid line set by set, and reopens the port once the victim buffer is empty. Poll
+STATUS until FLUSHING clears.
 
-To prepare the block for power removal, write POWER_DOWN to CMD. The block performs the same flush,
-waits until the victim buffer and the MSHRs are empty and sends Detach. On DetachAck it is DETACHED,
-the core port stays closed and the power-down-ready output (``l1d_pwr_down_ready_o``) is asserted.
-While detached, a snoop is answered invalid without data and sets ERROR.SNOOP_DETACHED. To rejoin
-without a reset, write ATTACH to CMD.
+To prepare the block for power removal, write POWER_DOWN to CMD. The port closes in the same way,
+and the block performs the same flush, waits until the victim buffer and the MSHRs are empty and
+sends Detach. On DetachAck it is DETACHED and the core port stays closed. The power-down-ready
+output (``l1d_pwr_down_ready_o``) is asserted once the last SRSP flit of every snoop that arrived
+before the DetachAck has left. To rejoin without a reset, write ATTACH to CMD.
+
+While STATUS reads DETACHED, or reads ATTACHING and the Attach has not been sent yet (after reset or
+after ATTACH), a snoop is answered Invalid without data and sets ERROR.SNOOP_DETACHED. Once the
+Attach has left, snoops are answered as usual.
 
 Commands
 --------
@@ -99,7 +104,7 @@ ATTACHING  0      RO      1      Attach is pending, sent or waiting for AttachAc
 ATTACHED   1      RO      0      The block is attached to the home
 FLUSHING   2      RO      0      A flush is in progress and the core port is closed
 DETACHING  3      RO      0      The flush is done and Detach is pending or waiting for DetachAck
-DETACHED   4      RO      0      DetachAck was received and the block may be powered down
+DETACHED   4      RO      0      DetachAck was received, power may be removed once ``l1d_pwr_down_ready_o`` is high
 BUSY       5      RO      1      ATTACHING, FLUSHING or DETACHING is set
 =========  =====  ======  =====  ============================================================
 
@@ -128,7 +133,7 @@ asserted while any ERROR bit is set whose CTRL.IRQ_ENABLE bit is also set.
 Field            Bits   Access  Reset  Description
 ===============  =====  ======  =====  ======================================================
 STORE_STROBE     0      W1C     0      A store with no byte strobes was dropped
-SNOOP_DETACHED   1      W1C     0      A snoop arrived while the block was detached
+SNOOP_DETACHED   1      W1C     0      A snoop arrived while DETACHED, or ATTACHING before the Attach was sent
 DAT_UNEXPECTED   2      W1C     0      A DAT flit matched no waiting transaction
 EVICT_ACK_ERROR  3      W1C     0      An EvictAck carried the error bit
 FILL_ERROR       4      W1C     0      A fill carried the error bit and was not installed
@@ -166,7 +171,7 @@ Index  Offset  Name                 Counts
 8      0x120   SNOOP_DATA           Snoop responses that carried data
 9      0x124   WRITEBACK            WriteBackDirty requests sent
 10     0x128   EVICT_CLEAN          EvictClean requests sent
-11     0x12C   FILL_FLIT            Fill data flits received
+11     0x12C   FILL_FLIT            Fill flits taken by a waiting miss, error fills included. A DAT flit that matches no waiting transaction is not counted
 12     0x130   MSHR_FULL            Cycles with every MSHR busy
 =====  ======  ===================  =============================================================
 
