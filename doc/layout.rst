@@ -1,7 +1,39 @@
 Bushbaby-L1D layout
 ===================
 
-Bushbaby-L1D is laid out with the OpenROAD flow scripts on IHP SG13G2 at 80 MHz. The flow takes the SDC of the block unchanged: a 12.5 ns clock and an input and output delay of 3.75 ns maximum and 0.5 ns minimum on every port. ``make pnr`` runs the flow from floorplan to its final report, which extracts the parasitics of the routed wires with OpenRCX and times the design on them, and then checks the flow's reports. The configuration is in ``syn/config.mk``, the power grid in ``syn/pdn.tcl`` and the macro placement of the block in ``syn/macro_place.tcl``.
+Bushbaby-L1D is laid out with the OpenROAD flow scripts on IHP SG13G2 at 80 MHz. The flow takes ``syn/constraint.sdc`` unchanged for the L1D, for the home node and for every unit laid out alone. It sets a 12.5 ns clock on ``clk_i`` and the port delays of the table below, relative to that clock, with no timing exception, so ``rst_ni`` is timed as any other input. ``make pnr`` runs the flow from floorplan to its final report, which extracts the parasitics of the routed wires with OpenRCX and times the design on them, and then checks the flow's reports. The configuration is in ``syn/config.mk``, the power grid in ``syn/pdn.tcl`` and the macro placement of the block in ``syn/macro_place.tcl``.
+
+Port budget
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Delay
+     - Value
+     - What it assumes of the partner
+   * - input delay, maximum
+     - 3.75 ns
+     - Every input is launched by a flop of the partner and arrives within 3.75 ns of the edge.
+   * - input delay, minimum
+     - 0.5 ns
+     - No input changes sooner than 0.5 ns after the edge.
+   * - output delay, maximum
+     - 3.75 ns
+     - The partner needs every output 3.75 ns before the next edge.
+   * - output delay, minimum
+     - −0.5 ns
+     - The partner's minimum input delay counts on every output holding until 0.5 ns after the edge.
+   * - input delay, maximum, on the cache-port and I/O-port inputs of ``bb_home`` (``l1d_home_*``, ``io_home_*``)
+     - 8.75 ns
+     - A reset of the partner while the home runs can change these inputs as late as the clock period less the partner's maximum output delay.
+
+The minimum delays split the hold budget of a link between its two ends. The minimum output delay of one block checks the half that the other block assumes at its inputs, so a hold miss on a link between the L1D and the home fails the sign-off of the block that drives it.
+
+A block that is reset while its link partner keeps running must have ``rst_ni`` asserted synchronously to ``clk_i`` (*Bushbaby-L1D interface specification*, Reset). The assertion then reaches the outputs through the reset synchronizer and the asynchronous clears of the flops within the cycle. Timed against the input and output delays above, every output that the reset clears changes within 8.75 ns of the edge, and the home takes that change on its link inputs as an ordinary data change. The home's own reset must reset every cache and the I/O agent with it, so the inputs of the L1D keep 3.75 ns. The SDC tests the top with ``current_design``, which OpenSTA answers in every step of the flow and in a session of your own, and gives the 8.75 ns only when the top is ``bb_home``.
+
+Note that OpenSTA leaves the clear and preset arcs of the flops out of its timing graph unless ``sta_preset_clear_arcs_enabled`` is set. Without it, no path leads from ``rst_ni`` to an output, neither a constrained nor an unconstrained one, and the flow's timing repair never sees these paths. The final report therefore times them separately with the variable set (``syn/corner_slack.tcl``), and ``make pnr`` checks their slack. The variable stays off for the rest of the flow, because every flop with a clear would then also launch paths into the logic behind it, which are false. To see the paths yourself in ``sta`` or ``openroad``, set the variable before ``report_checks -from [get_ports rst_ni] -to [all_outputs]``.
 
 Running the flow
 ----------------
@@ -87,6 +119,9 @@ Checks of make pnr
    * - worst setup and hold slack, slow and fast corner, on the extracted parasitics
      - ``6_finish_corner_slack.rpt``
      - at least 0 ns each
+   * - worst setup and hold slack from ``rst_ni`` through the asynchronous clears to the outputs, slow and fast corner, on the extracted parasitics
+     - ``6_finish_corner_slack.rpt``, with the worst paths in ``6_finish_reset_paths.rpt``
+     - at least 0 ns each
    * - max-slew and max-capacitance violations after routing
      - ``finish__timing__drv__max_slew`` and ``finish__timing__drv__max_cap`` in ``6_report.json``
      - 0 each
@@ -94,14 +129,74 @@ Checks of make pnr
      - ``6_report.json``, ``5_1_grt.json``
      - reported
 
-The router runs again after each antenna repair and writes its metrics again, so the last entry of a metric is taken. The flow's metrics give the worst slack over both corners only, so ``syn/corner_slack.tcl`` is hooked into the final report (``POST_FINAL_REPORT_TCL``) and writes the worst setup and hold slack of each corner. A corner with no timed path gives a slack of about 10\ :sup:`30` and fails.
+The router runs again after each antenna repair and writes its metrics again, so the last entry of a metric is taken. The flow's metrics give the worst slack over both corners only, so ``syn/corner_slack.tcl`` is hooked into the final report (``POST_FINAL_REPORT_TCL``) and writes the worst setup and hold slack of each corner. A corner with no timed path gives a slack of about 10\ :sup:`30` and fails. A design with no timed path from ``rst_ni`` to an output gives ``none`` for the reset paths and fails too.
 
 ``make synth`` reads the cell count and area, macros included, from ``synth_stat.txt``. The flow's timing right after synthesis is not read, because the reset net of about 4,000 loads is still unbuffered there and dominates it.
+
+Results with the current port budget
+------------------------------------
+
+These figures were measured with the SDC and the checks described above. The L1D and the home were timed by hand in ``sta`` on the netlist of ``make synth`` (``1_2_yosys.v``), before placement, with ideal clocks and no wire parasitics. The netlist of the L1D is of the RTL of commit ada61ed and that of the home of commit 4c9f512 (``make synth SYN_TOP=bb_home SYN_CORES=2``, 40 minutes). ``bb_fabric_port`` was laid out on its RTL of commit 9bb2919 to the final report by ``make pnr SYN_TOP=bb_fabric_port SYN_CORES=2`` (17 minutes), whose slacks are on the extracted parasitics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Figure
+     - Result
+     - Make target and stage
+   * - paths from ``rst_ni`` to the outputs of the L1D, default arcs of OpenSTA
+     - none found, constrained or unconstrained
+     - ``make synth``, before placement
+   * - worst setup slack from ``rst_ni`` through the reset synchronizer and the asynchronous clears to an output of the L1D, slow / fast corner
+     - −92.64 / −34.19 ns, at ``l1d_core_req_ready_o``
+     - ``make synth``, before placement
+   * - worst hold slack of the same paths, slow / fast corner
+     - +96.67 / +38.76 ns
+     - ``make synth``, before placement
+   * - ``bb_fabric_port``, worst setup slack, slow / fast corner
+     - 3.082 / 4.221 ns
+     - ``make pnr``, final report
+   * - ``bb_fabric_port``, worst hold slack, slow / fast corner
+     - 0.284 / 0.131 ns
+     - ``make pnr``, final report
+   * - ``bb_fabric_port``, worst hold slack at an output, slow / fast corner
+     - 0.541 / 0.131 ns, at ``fab_unit_dat_o[4]`` / ``fab_home_srsp_o[84]``
+     - ``make pnr``, final report
+   * - ``bb_fabric_port``, worst setup and hold slack from ``rst_ni`` through the asynchronous clears to an output, slow corner / fast corner
+     - 0.316 and 1.775 / 3.081 and 0.729 ns
+     - ``make pnr``, final report
+   * - ``bb_fabric_port``, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing
+     - 0 each, every check of ``make pnr`` passed
+     - ``make pnr``, final report
+   * - ``bb_fabric_port``, max-fanout violations after routing, cells after the last timing repair
+     - 1, 3,187 (2,640 with the earlier minimum output delay)
+     - ``make pnr``, final report
+   * - ``bb_home``, cells and area after synthesis, macros included
+     - 387,611 cells, 6.20 mm²
+     - ``make synth SYN_TOP=bb_home``
+   * - ``bb_home``, input bits with the input delay of 8.75 ns
+     - 1,233, every bit of ``l1d_home_*`` and ``io_home_*``
+     - ``make synth SYN_TOP=bb_home``, before placement
+   * - ``bb_home``, worst setup slack from the cache-port and I/O-port inputs, slow / fast corner
+     - +0.514 / +2.397 ns, from ``l1d_home_link_up_i[2]`` into ``req_pending_q[2]`` of cache port 2, no endpoint failing
+     - ``make synth SYN_TOP=bb_home``, before placement
+   * - ``bb_home``, worst hold slack from the same inputs, fast corner
+     - +0.521 ns
+     - ``make synth SYN_TOP=bb_home``, before placement
+
+The figures of the L1D before placement show that the reset paths to the outputs are checked, not whether they close. The last stage of the reset synchronizer (``u_reset_sync.sync_q[1]``, one ``sg13g2_dfrbpq_1``) drives 4,307 pins and 20.7 pF there, which takes 76.65 ns at the slow corner, and the clear of the output flop then sees a slew of about 100 ns. Placement buffers this net, so these figures say nothing of the slack after placement.
+
+The worst path from a link input of the home passes 28 cells, half of them buffers of ABC, and takes 3.05 ns of the 3.56 ns that the input delay of 8.75 ns and the setup time of the flop leave. The floorplan removes the buffers of ABC, but placement adds wires and clock skew, so this margin is not yet known for the placed home.
+
+In ``bb_fabric_port`` the minimum output delay of −0.5 ns is met by delay cells. The hold repair after the clock tree found 409 endpoints below its margin and inserted 481 delay cells, and the one after global routing added 47, so the unit has about a fifth more cells than with the earlier minimum output delay. The worst hold slack of the whole unit at the fast corner is that of an output. The reset path with the least setup slack ends at ``fab_pwr_busy_o``, a combinational output of the credit counters, and passes four of these delay cells, which the repair placed without seeing the reset path. In the block this output feeds ``bb_power_ctrl`` and the reset comes through the synchronizer, so the figure is that of the unit alone.
+
+Not run with the current port budget: the layout of the whole L1D, the placement and layout of the home, and the layout of every unit other than ``bb_fabric_port``.
 
 Results of the whole block
 --------------------------
 
-The whole block was laid out on the design of release 1.0 (commit ea8194e, whose RTL is that of commit 75b253d), from the netlist of ``make synth`` (165,417 cells, 3.68 mm², macros included). The flow ran with 8 threads on an 8-core machine shared with other jobs. The first floorplan differed from the one described above: its die was 3640 × 2800 µm, its rows held, from left to right, a duplicate tag, a tag, two data banks, a tag and a duplicate tag, and its density was 0.45. The flow's own ``grt`` target ran it to global routing, and it was stopped in the timing repair of that step. The second floorplan is the one of ``syn/config.mk``. It ran to global routing the same way, and ``make pnr SYN_CORES=8 FLOW_VARIANT=attempt2`` then went on from there. The slacks are the worst of both corners, on estimated parasitics.
+The whole block was laid out on the design of release 1.0 (commit ea8194e, whose RTL is that of commit 75b253d), from the netlist of ``make synth`` (165,417 cells, 3.68 mm², macros included). The flow ran with 8 threads on an 8-core machine shared with other jobs. The first floorplan differed from the one described above: its die was 3640 × 2800 µm, its rows held, from left to right, a duplicate tag, a tag, two data banks, a tag and a duplicate tag, and its density was 0.45. The flow's own ``grt`` target ran it to global routing, and it was stopped in the timing repair of that step. The second floorplan is the one of ``syn/config.mk``. It ran to global routing the same way, and ``make pnr SYN_CORES=8 FLOW_VARIANT=attempt2`` then went on from there. The slacks are the worst of both corners, on estimated parasitics. These runs used the earlier minimum output delay of 0.5 ns, which no output can fail, so their hold slacks leave out the hold of the outputs, and the reset paths to the outputs were not timed.
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +253,7 @@ A trial on the second floorplan with ``SETUP_SLACK_MARGIN=0.1`` and a second ele
 Layout unit by unit
 -------------------
 
-For release 1.0, the block was laid out one unit at a time with ``make pnr SYN_TOP=<unit>``, each unit with its floorplan of ``syn/config.mk`` (sized so that its synthesized cells fill about a third of the core) and the SDC of the block. The slacks are those of the final report, on the parasitics extracted from the routed wires. The runs shared a loaded 8-core machine with ``SYN_CORES=2``, so the times are long. They were made before the electrical repair settings above and before the report reader checked max slew and max capacitance.
+For release 1.0, the block was laid out one unit at a time with ``make pnr SYN_TOP=<unit>``, each unit with its floorplan of ``syn/config.mk`` (sized so that its synthesized cells fill about a third of the core) and the SDC of the block. The slacks are those of the final report, on the parasitics extracted from the routed wires. The runs shared a loaded 8-core machine with ``SYN_CORES=2``, so the times are long. They were made before the electrical repair settings above and before the report reader checked max slew and max capacitance. Every run of this section, the repeat of ``bb_fabric_port`` below included, used the earlier minimum output delay of 0.5 ns and did not time the reset paths to the outputs.
 
 .. list-table::
    :header-rows: 1
@@ -230,7 +325,7 @@ Home node
 
 The same flow takes the home node. ``make synth SYN_TOP=bb_home`` synthesizes the home node with ``rtl/bb_home.f`` and its eight ``RM_IHPSG13_2P_512x32_c2_bm_bist`` macros, and ``make pnr SYN_TOP=bb_home`` lays it out on a die of 3800 × 3800 µm. ``syn/macro_place_home.tcl`` puts four macros in a row along the top edge with their pins down and four along the bottom edge with their pins up, so the block's pins go on the left and right edges. The synthesized logic fills about 35% of the free core at a placement density of 0.35.
 
-The home was synthesized once, on its RTL before back-invalidation and the endpoint-reset handling were added, and then placed by the flow's ``place`` target with the settings of ``syn/config.mk``. The clock tree was built without its timing repair, and the home has not been routed. The figures are of the slow corner on estimated wires.
+The figures below come from an earlier synthesis of the home, on its RTL before back-invalidation and the endpoint-reset handling were added, which was then placed by the flow's ``place`` target with the settings of ``syn/config.mk``. The clock tree was built without its timing repair, and the home has not been routed. The figures are of the slow corner on estimated wires. The run used the earlier constraints, with an input delay of 3.75 ns on the link inputs and a minimum output delay of 0.5 ns.
 
 =============================================================== =========================================
 Figure                                                          Result

@@ -34,7 +34,7 @@ proc figure {label value bound} {
     return
   }
   set met [expr [dict get {zero {$value == 0} slack {$value >= 0 && $value < 1e6} none 1} $bound]]
-  puts [format "reports: %-44s %14s %s" $label $value [expr {$met ? "" : "VIOLATED"}]]
+  puts [format "reports: %-48s %14s %s" $label $value [expr {$met ? "" : "VIOLATED"}]]
   if {!$met} {
     fail "$label is out of bounds"
   }
@@ -65,13 +65,18 @@ switch $stage {
     set extracted [expr {[string match "*RCX-0439*" $text] && ![string match "*Falling back*" $text]}]
     figure "final report without extracted wires" [expr {!$extracted}] zero
 
-    # Check the worst slack of each corner, written by the hook of the final report
+    # Check the worst slack of each corner and of the reset paths to the outputs, written by the
+    # hook of the final report
     set text [slurp 6_finish_corner_slack.rpt]
     foreach corner {slow fast} {
-      lassign {"" ""} setup hold
-      regexp "Corner: $corner\nworst slack max (\\S+)\nworst slack min (\\S+)\n" $text -> setup hold
+      lassign {"" "" "" ""} setup hold reset_setup reset_hold
+      set pattern [join [list "Corner: $corner" "worst slack max (\\S+)" "worst slack min (\\S+)" \
+        "reset to outputs slack max (\\S+)" "reset to outputs slack min (\\S+)" ""] \n]
+      regexp $pattern $text -> setup hold reset_setup reset_hold
       figure "worst setup slack, $corner corner, ns" $setup slack
       figure "worst hold slack, $corner corner, ns" $hold slack
+      figure "reset to outputs setup slack, $corner corner, ns" $reset_setup slack
+      figure "reset to outputs hold slack, $corner corner, ns" $reset_hold slack
     }
 
     # Check the electrical rules of the routed design against the Liberty limits
