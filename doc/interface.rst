@@ -365,7 +365,7 @@ Reset
 
 The reset takes effect asynchronously and is released on the clock through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop. Every line becomes I, the MSHRs, victim buffer and store buffer are emptied, every credit counter is zero and the block is not attached (STATUS reads ATTACHING). RAM contents are kept and ignored. No port accepts a transfer while the logic behind it is in reset: ready, credit returns and every valid output are low.
 
-The block has one clock domain, so a reset of the block alone resets all of it. Reset the core and the APB requester with it, because an access in progress when the reset is asserted gets no response. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives. For such a reset you must assert ``rst_ni`` synchronously to ``clk_i``, launched by a flop on ``clk_i`` and arriving within the 3.75 ns of every input. The path from ``rst_ni`` through the reset synchronizer and the asynchronous clears to every output is then timed in the block's sign-off, with no exception on ``rst_ni``, so every output that the reset clears changes within 8.75 ns of the clock edge. The home times its cache-port inputs against that figure.
+The block has one clock domain, so a reset of the block alone resets all of it. Reset the core and the APB requester with it, because an access in progress when the reset is asserted gets no response. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives. For such a reset you must assert ``rst_ni`` synchronously to ``clk_i``, launched by a flop on ``clk_i`` and arriving within the 3.75 ns of every input. The block's sign-off times the path from ``rst_ni`` through the reset synchronizer and the asynchronous clears to every output, with no exception on ``rst_ni``, and requires every output that the reset clears to change within 8.75 ns of the clock edge. The home times its cache-port inputs against that figure.
 
 Build options
 -------------

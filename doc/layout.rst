@@ -191,7 +191,61 @@ The worst path from a link input of the home passes 28 cells, half of them buffe
 
 In ``bb_fabric_port`` the minimum output delay of −0.5 ns is met by delay cells. The hold repair after the clock tree found 409 endpoints below its margin and inserted 481 delay cells, and the one after global routing added 47, so the unit has about a fifth more cells than with the earlier minimum output delay. The worst hold slack of the whole unit at the fast corner is that of an output. The reset path with the least setup slack ends at ``fab_pwr_busy_o``, a combinational output of the credit counters, and passes four of these delay cells, which the repair placed without seeing the reset path. In the block this output feeds ``bb_power_ctrl`` and the reset comes through the synchronizer, so the figure is that of the unit alone.
 
-Not run with the current port budget: the layout of the whole L1D, the placement and layout of the home, and the layout of every unit other than ``bb_fabric_port``.
+The whole L1D was then laid out with the current port budget on the RTL of commit 9bb2919 (``make pnr SYN_CORES=4``, second floorplan of ``syn/config.mk``). It finished global routing and was in detailed routing when these figures were written down, so it has no routed figures. The figures of the flow come from its reports of each step (worst of both corners), and the others from ``sta`` run by hand on ``4_cts.odb`` and ``5_1_grt.odb`` with the parasitics estimated from the placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Figure
+     - Result
+     - Make target and stage
+   * - cells and area after synthesis, macros included
+     - 166,574 cells, 3.69 mm²
+     - ``make pnr``, synthesis step
+   * - worst setup slack and total negative slack after the clock tree and its timing repair, worst of both corners
+     - −0.05 ns, −0.18 ns
+     - ``make pnr``, ``4_cts_final.rpt``
+   * - hold buffers inserted by the repair after the clock tree
+     - 730
+     - ``make pnr``, clock tree step
+   * - worst setup slack, slow / fast corner
+     - −0.110 / +4.866 ns
+     - ``make pnr`` to the clock tree, then ``sta``
+   * - worst hold slack, slow / fast corner
+     - +0.222 / +0.195 ns
+     - ``make pnr`` to the clock tree, then ``sta``
+   * - worst hold slack at an output, slow / fast corner
+     - +3.92 / +1.79 ns, at ``l1d_pwr_down_ready_o``
+     - ``make pnr`` to the clock tree, then ``sta``
+   * - worst setup slack from ``rst_ni`` through the asynchronous clears to an output, slow / fast corner
+     - −8.53 / −0.95 ns, at ``l1d_core_req_ready_o``
+     - ``make pnr`` to the clock tree, then ``sta``
+   * - worst hold slack of the same paths, slow / fast corner
+     - +7.87 / +3.29 ns, at ``l1d_core_rsp_valid_o``
+     - ``make pnr`` to the clock tree, then ``sta``
+   * - overflow of the global routing
+     - none
+     - ``make pnr``, global routing step
+   * - worst setup slack and total negative slack at the end of global routing, worst of both corners
+     - −0.34 ns, −23.3 ns
+     - ``make pnr``, ``5_1_grt.json``
+   * - worst hold slack at the end of global routing, worst of both corners
+     - +0.16 ns
+     - ``make pnr``, ``5_1_grt.json``
+   * - max-slew, max-capacitance and max-fanout violations, cells, at the end of global routing
+     - 3, 0 and 32, 111,902 cells
+     - ``make pnr``, ``5_1_grt.json``
+   * - failing setup endpoints at the slow corner after global routing, and the worst path
+     - 41, from the read data of a tag to the enable of data bank 0 (−0.29 ns), then the replay queue's candidate register
+     - ``make pnr`` to global routing, then ``sta``
+   * - worst setup and hold slack of the reset paths to the outputs after global routing
+     - unchanged from the clock tree
+     - ``make pnr`` to global routing, then ``sta``
+
+The reset path to ``l1d_core_req_ready_o`` takes 13.53 ns after the input delay of 3.75 ns at the slow corner. Of that, 5.03 ns are eight delay cells that the hold repair put between ``rst_ni`` and the reset synchronizer to meet the removal check of its flops, 4.57 ns are the clear of the synchronizer and the six buffers of the reset net to the flop of the output, and 3.81 ns are the clear of that flop and the five buffers to the pin. The timing repair of the flow cannot see this path, because the clear arcs are off there. Removing the delay cells alone would leave about −3.5 ns.
+
+Not run with the current port budget: the routing of the whole L1D, the placement and layout of the home, and the layout of every unit other than ``bb_fabric_port``.
 
 Results of the whole block
 --------------------------

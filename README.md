@@ -6,7 +6,7 @@ This repository holds two blocks of the memory system of a quad-core RV64 contro
 
 Bushbaby-L1D is a private L1 data cache for an in-order RV64 core: 32 KiB, 4-way set-associative, 64-byte lines, write-back, kept coherent with MOESI over a credited five-channel fabric port. It is written in SystemVerilog for IHP SG13G2 with SRAM macros and one 80 MHz clock.
 
-This is release 1.0 of the block. It has every feature listed below and no known data corruption or hang. What was run for the release, and what was not, is listed in `doc/release.rst`.
+This is release 1.0 of the block, with later repairs of its power-down ready, of the matching of DAT flits to requests that have left and of Fills that fail on some of their flits. It has every feature listed below and no known data corruption or hang. What was run for the release, and what was not, is listed in `doc/release.rst`.
 
 ```
             core request/response                          APB
@@ -102,7 +102,7 @@ The ports, messages, registers and outcomes are specified in `doc/home_interface
 | `make model` | the Murphi protocol and pipeline models of the L1D and of the home node under rumur; `make model-full` runs the L1D protocol model at three addresses |
 | `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
 | `make synth` | synthesis of the L1D on IHP SG13G2, or of the home with `SYN_TOP=bb_home`, then its cell count and area (outside CI) |
-| `make pnr` | the layout flow of the L1D to its final report on extracted parasitics, then a check of the flow's reports for router DRC violations, unrouted nets, slack at both corners and max slew and capacitance (outside CI); `SYN_TOP=<unit>` lays out one unit alone |
+| `make pnr` | the layout flow of the L1D to its final report on extracted parasitics, then a check of the flow's reports for router DRC violations, unrouted nets, slack at both corners, the slack of the reset paths to the outputs and max slew and capacitance (outside CI); `SYN_TOP=<unit>` lays out one unit alone |
 | `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
@@ -111,7 +111,7 @@ Every target uses as many jobs as the machine has cores, or `JOBS` when you set 
 
 ## Measured results
 
-The figures below were measured on release 1.0. Those of `make test`, `make coverage`, `make formal` and `make mutants` come from `.ci/run` on the released design (commit 75b253d, which differs from the release in its documents only), and the others from the make target named in the row, run on the design of the release. Where a row was measured on an earlier design, the row says so.
+The figures below were measured on release 1.0. Those of `make test`, `make coverage`, `make formal` and `make mutants` come from `.ci/run` on the released design (commit 75b253d, which differs from the release in its documents only), and the others from the make target named in the row, run on the design of the release. Where a row was measured on an earlier design, the row says so. The `make test` figures of the first seven rows were measured again on the design as it stands on main, with the same results.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -129,7 +129,7 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | pipeline model, three accesses per run, the third a store of a whole dword, no peer store | no error, every cover hit | no error, every cover hit, 2,469,430 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
-| cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes) | `make synth` |
+| cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 166,574 cells, 3.69 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
 | whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not measured, detailed routing running; after global routing worst setup slack −0.46 ns (4 endpoints) and hold +0.09 ns, worst of both corners | `make pnr` |
 | whole block, global routing overflow | none | none, after 7 extra iterations | `make pnr`, global routing step |
@@ -150,13 +150,13 @@ The figures below were measured on the home node as it stands on main. Those of 
 | AXI R channel busy, four caches streaming reads of distinct lines, 40-cycle memory | at least 90% | 100% | `make test` (read_bandwidth) |
 | requests to a line held by no other cache that send no snoop, four-cache random mix | at least 95% | 100% | `make test` (no_snoop) |
 | one L1D streaming 128 KiB against the home with a 34-cycle memory, fill-link utilization as the L1D's stream_bandwidth test measures it | at least 85% | 89.3% | `make test` (sys_stream) |
-| home tests of `dv/tests/list` | all pass | 79 of 79 passed | `make test` |
-| four-cache system tests of `dv/tests/list` (random traffic on the three L1D builds, flush and rejoin, L1D reset, 32 KiB stride, streaming) | all pass | 7 of 7 passed, on the three L1D builds | `make test` |
-| line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.6% (1,012 of 1,016 lines), 98.9% (716 of 724 branches) | `make coverage` |
+| home tests of `dv/tests/list` | all pass | 83 of 83 passed | `make test` |
+| four-cache system tests of `dv/tests/list` (random traffic on the three L1D builds, flush and rejoin, L1D reset, 32 KiB stride, streaming, a late read error) | all pass | 9 of 9 passed, on the three L1D builds | `make test` |
+| line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.6% (1,012 of 1,016 lines), 98.9% (712 of 720 branches) | `make coverage` |
 | directory pipeline model, two requests and one eviction | no error, every cover hit | no error, every cover hit, 53,416 states | `make model` |
 | directory pipeline model, three requests and no eviction, filling the set | no error, every cover hit | no error, every cover hit, 198,116 states | `make model` |
 | protocol model, two caches, two lines, one snoop-filter way | no error | no error, progress proved, 843,866 states | `make model` |
-| protocol model with an endpoint reset, Detach and an I/O request, no evictions | no error | no error, progress proved, 871,978 states | `make model` |
+| protocol model with an endpoint reset, Detach and an I/O request, no evictions, with the check that a detached cache has no snoop to answer | no error | no error, progress proved, 841,298 states | `make model` |
 | protocol model with two endpoint resets, no evictions; the same on one line with evictions; three caches with one reset | no error | no error, progress proved, 74,080, 95,977 and 304,732 states | `make model` |
 | proofs of the cache port (credits, endpoint reset), memory port (read and write order, nothing lost) and request table (one admission per line, locks, order), with a cover run each | pass | all pass; the cache port unbounded (k-induction), the memory port bounded at 10 cycles, the request table at 7 | `make formal` |
 | mutants of the home's units | every one killed, at most two waived in the whole table | 29 of 30 killed, m036 waived | `make mutants` |
@@ -167,8 +167,10 @@ The issues of the L1D are explained in `doc/release.rst`.
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is not yet shown on the routed whole L1D | after two floorplans the better one reached the first pass of detailed routing, with −0.46 ns of setup slack on 4 endpoints after global routing (`make pnr`); `doc/layout.rst` gives both attempts |
-| small max-slew and max-capacitance violations are left after global routing | 2 max-slew (0.01 ns over) and 1 max-capacitance on macro pins, made after the electrical repair; `make pnr` fails on any after routing |
+| 80 MHz is not yet shown on the routed whole L1D | after two floorplans the better one reached the first pass of detailed routing, with −0.46 ns of setup slack on 4 endpoints after global routing (`make pnr`); a third run, on the design as it stands and with the current port budget, ended global routing without overflow at −0.34 ns (41 endpoints at the slow corner, the worst from the read data of a tag to a bank enable) and was in detailed routing at the last check; `doc/layout.rst` gives all three |
+| the reset paths to the outputs miss the 8.75 ns that the interface specification (Reset) asks for | after the clock tree of the whole L1D, −8.53 ns at the slow corner and −0.95 ns at the fast corner from `rst_ni` through the asynchronous clears to `l1d_core_req_ready_o` (`make pnr` to the clock tree, then `sta`); the flow's timing repair does not see these paths, and the hold repair puts 5 ns of delay cells in front of the reset synchronizer |
+| the home has not been laid out with the current port budget | its link inputs, timed for 8.75 ns, have +0.514 ns of setup slack before placement (`make synth SYN_TOP=bb_home`, then `sta`) |
+| small max-slew and max-capacitance violations are left after global routing | 2 max-slew (0.01 ns over) and 1 max-capacitance on macro pins in the second run, 3 max-slew and none in the third, made after the electrical repair; `make pnr` fails on any after routing |
 | the router's DRC count is not a sign-off check | the router skips some LEF58 enclosure rules (DRT-0349), and no KLayout DRC or LVS is run |
 | a home link drop without a reset of the L1D is not handled | the interface specification requires the reset, and the proofs assume it |
 | the MSHR file proof is bounded | to 24 cycles, because PDR did not converge within five minutes |
@@ -181,7 +183,7 @@ The issues of the L1D are explained in `doc/release.rst`.
 | the clock-gate race is not reproduced | a port-traffic difference between gated and ungated clocks was seen once; `make test` compares the three clock modes |
 | the home's back-invalidation victim is chosen round robin | a per-set pointer steps past each victim, so the way taken is the least recently allocated only once a set has filled in pointer order; the plan asks for the least recently allocated way |
 | a complete WriteBackDirty can be lost to an endpoint reset | one whose last flit has arrived but whose header has not yet entered the eviction queue is dropped with its data; its line then counts in LINE_LOST, as the specification (Endpoint reset) says, while the plan keeps it |
-| a late read error of a streamed Fill is not reported to the cache | a streamed Fill takes its error from the first R beat; a later error sets ERROR.MEM_READ only |
+| a WriteUnique cut short is not detected | its staging buffer takes the I/O port's next data flits as the missing beats, as the home specification (Errors) says |
 | the home misses 80 MHz | after placement the worst setup slack is −7.77 ns, in the request table's admission (52 entries checked, picked and compared with the locks in one cycle), then −3.40 ns in the ACK-wait allocation and −2.82 ns from the shared AMO ALU into the line buffers (`make synth SYN_TOP=bb_home`, then the flow's placement); the home has not been routed |
 | the transaction slot is long | `rtl/bb_home_slot.sv` has about 1,000 lines, past the house limit for one module |
 | the system test accepts older values after an L1D reset | every line that the reset core touched may read back an older value, not only the lines it owned; the exact set is checked by the home testbench |
