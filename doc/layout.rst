@@ -242,8 +242,11 @@ The whole L1D was then laid out with the current port budget on the RTL of commi
    * - worst setup and hold slack of the reset paths to the outputs after global routing
      - unchanged from the clock tree
      - ``make pnr`` to global routing, then ``sta``
+   * - worst setup slack from ``rst_ni`` to an output of the link (``l1d_home_*``) after global routing, slow / fast corner
+     - −8.24 / −0.71 ns, at ``l1d_home_link_up_o``
+     - ``make pnr`` to global routing, then ``sta``
 
-The reset path to ``l1d_core_req_ready_o`` takes 13.53 ns after the input delay of 3.75 ns at the slow corner. Of that, 5.03 ns are eight delay cells that the hold repair put between ``rst_ni`` and the reset synchronizer to meet the removal check of its flops, 4.57 ns are the clear of the synchronizer and the six buffers of the reset net to the flop of the output, and 3.81 ns are the clear of that flop and the five buffers to the pin. The timing repair of the flow cannot see this path, because the clear arcs are off there. Removing the delay cells alone would leave about −3.5 ns.
+The reset path to ``l1d_core_req_ready_o`` takes 13.53 ns after the input delay of 3.75 ns at the slow corner. Of that, 5.03 ns are eight delay cells that the hold repair put between ``rst_ni`` and the reset synchronizer to meet the removal check of its flops, 4.57 ns are the clear of the synchronizer and the six buffers of the reset net to the flop of the output, and 3.81 ns are the clear of that flop and the five buffers to the pin. The timing repair of the flow cannot see this path, because the clear arcs are off there. Removing the delay cells alone would leave about −3.5 ns. The path to ``l1d_home_link_up_o`` passes the same delay cells and twelve buffers of the reset net before the link-up flop of the fabric port.
 
 Not run with the current port budget: the routing of the whole L1D, the placement and layout of the home, and the layout of every unit other than ``bb_fabric_port``.
 

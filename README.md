@@ -168,7 +168,7 @@ The issues of the L1D are explained in `doc/release.rst`.
 | Issue | Reason |
 |---|---|
 | 80 MHz is not yet shown on the routed whole L1D | after two floorplans the better one reached the first pass of detailed routing, with −0.46 ns of setup slack on 4 endpoints after global routing (`make pnr`); a third run, on the design as it stands and with the current port budget, ended global routing without overflow at −0.34 ns (41 endpoints at the slow corner, the worst from the read data of a tag to a bank enable) and was in detailed routing at the last check; `doc/layout.rst` gives all three |
-| the reset paths to the outputs miss the 8.75 ns that the interface specification (Reset) asks for | after the clock tree of the whole L1D, −8.53 ns at the slow corner and −0.95 ns at the fast corner from `rst_ni` through the asynchronous clears to `l1d_core_req_ready_o` (`make pnr` to the clock tree, then `sta`); the flow's timing repair does not see these paths, and the hold repair puts 5 ns of delay cells in front of the reset synchronizer |
+| the reset paths to the outputs miss the 8.75 ns that the interface specification (Reset) asks for | after the clock tree of the whole L1D, −8.53 ns at the slow corner and −0.95 ns at the fast corner from `rst_ni` through the asynchronous clears to `l1d_core_req_ready_o`, and −8.24 ns to `l1d_home_link_up_o` after global routing (`make pnr`, then `sta`); the flow's timing repair does not see these paths, and the hold repair puts 5 ns of delay cells in front of the reset synchronizer |
 | the home has not been laid out with the current port budget | its link inputs, timed for 8.75 ns, have +0.514 ns of setup slack before placement (`make synth SYN_TOP=bb_home`, then `sta`) |
 | small max-slew and max-capacitance violations are left after global routing | 2 max-slew (0.01 ns over) and 1 max-capacitance on macro pins in the second run, 3 max-slew and none in the third, made after the electrical repair; `make pnr` fails on any after routing |
 | the router's DRC count is not a sign-off check | the router skips some LEF58 enclosure rules (DRT-0349), and no KLayout DRC or LVS is run |
