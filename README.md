@@ -130,7 +130,7 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
 | cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 166,574 cells, 3.69 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
-| synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed | `make gates` |
+| synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed, on release 1.0 and again on the netlist of the design as it stands on main | `make gates` |
 | whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not measured, detailed routing running; after global routing worst setup slack −0.46 ns (4 endpoints) and hold +0.09 ns, worst of both corners | `make pnr` |
 | whole block, global routing overflow | none | none, after 7 extra iterations | `make pnr`, global routing step |
 | whole block, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | not measured, detailed routing running | `make pnr` |
