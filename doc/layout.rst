@@ -31,7 +31,7 @@ Port budget
 
 The minimum delays split the hold budget of a link between its two ends. The minimum output delay of one block checks the half that the other block assumes at its inputs, so a hold miss on a link between the L1D and the home fails the sign-off of the block that drives it.
 
-A block that is reset while its link partner keeps running must have ``rst_ni`` asserted synchronously to ``clk_i`` (*Bushbaby-L1D interface specification*, Reset). The assertion then reaches the outputs through the reset synchronizer and the asynchronous clears of the flops within the cycle. Timed against the input and output delays above, every output that the reset clears changes within 8.75 ns of the edge, and the home takes that change on its link inputs as an ordinary data change. The home's own reset must reset every cache and the I/O agent with it, so the inputs of the L1D keep 3.75 ns. The SDC tests the top with ``current_design``, which OpenSTA answers in every step of the flow and in a session of your own, and gives the 8.75 ns only when the top is ``bb_home``.
+A block that is reset while its link partner keeps running must have ``rst_ni`` asserted synchronously to ``clk_i`` (*Bushbaby-L1D interface specification*, Reset). The assertion then reaches the outputs through the reset synchronizer and the asynchronous clears of the flops. Timed against the input and output delays above, the sign-off requires every output that the reset clears to change within 8.75 ns of the edge, so that the home takes that change on its link inputs as an ordinary data change. The whole L1D misses this (see the results below). The home's own reset must reset every cache and the I/O agent with it, so the inputs of the L1D keep 3.75 ns. The SDC tests the top with ``current_design``, which OpenSTA answers in every step of the flow and in a session of your own, and gives the 8.75 ns only when the top is ``bb_home``.
 
 Note that OpenSTA leaves the clear and preset arcs of the flops out of its timing graph unless ``sta_preset_clear_arcs_enabled`` is set. Without it, no path leads from ``rst_ni`` to an output, neither a constrained nor an unconstrained one, and the flow's timing repair never sees these paths. The final report therefore times them separately with the variable set (``syn/corner_slack.tcl``), and ``make pnr`` checks their slack. The variable stays off for the rest of the flow, because every flop with a clear would then also launch paths into the logic behind it, which are false. To see the paths yourself in ``sta`` or ``openroad``, set the variable before ``report_checks -from [get_ports rst_ni] -to [all_outputs]``.
 
