@@ -197,11 +197,17 @@ module bb_home
   logic                              mem_regs_write_error;
   logic                              eng_regs_busy;
 
+  // Leave the early output clear unused
+  // Every cache and the I/O agent must be reset with the home, so no link partner samples its
+  // outputs while the reset is asserted.
+  /* verilator lint_off PINCONNECTEMPTY */
   bb_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_sync_n)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_no    (rst_sync_n),
+      .rst_out_no()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Cache ports
   for (genvar cache = 0; cache < CACHES; cache++) begin : g_cache_port

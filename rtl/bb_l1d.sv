@@ -64,6 +64,21 @@ module bb_l1d
 );
 
   logic                       rst_sync_n;
+  logic                       rst_out_n;
+
+  // Control outputs before the reset gate
+  logic                       lsu_core_req_ready;
+  logic                       lsu_core_rsp_valid;
+  logic                       fab_home_link_up;
+  logic                       fab_home_req_valid;
+  logic                       fab_home_snp_credit;
+  logic                       fab_home_srsp_valid;
+  logic                       fab_home_dat_credit;
+  logic                       fab_home_ack_valid;
+  logic                       pwr_apb_pready;
+  logic                       pwr_apb_pslverr;
+  logic                       pwr_irq;
+  logic                       pwr_down_ready;
 
   // Pipeline and arrays
   logic                       lsu_arr_tag_rd_s0;
@@ -246,8 +261,9 @@ module bb_l1d
   // Reset release
   bb_reset_sync u_reset_sync (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_sync_n)
+      .rst_ni    (rst_ni),
+      .rst_no    (rst_sync_n),
+      .rst_out_no(rst_out_n)
   );
 
   // Gate the MSHR file clock
@@ -323,13 +339,13 @@ module bb_l1d
   assign fab_clk_en = pwr_cg_override
                    || !rst_sync_n
                    || fab_pwr_busy
-                   || !l1d_home_link_up_o
-                   || (fab_pwr_link_ready != (l1d_home_link_up_o && home_l1d_link_up_i))
-                   || l1d_home_req_valid_o
-                   || l1d_home_srsp_valid_o
-                   || l1d_home_ack_valid_o
-                   || l1d_home_snp_credit_o
-                   || l1d_home_dat_credit_o
+                   || !fab_home_link_up
+                   || (fab_pwr_link_ready != (fab_home_link_up && home_l1d_link_up_i))
+                   || fab_home_req_valid
+                   || fab_home_srsp_valid
+                   || fab_home_ack_valid
+                   || fab_home_snp_credit
+                   || fab_home_dat_credit
                    || (fab_pwr_errors != '0)
                    || home_l1d_req_credit_i
                    || home_l1d_srsp_credit_i
@@ -357,9 +373,9 @@ module bb_l1d
       .clk_i                        (clk_i),
       .rst_ni                       (rst_sync_n),
       .core_lsu_req_valid_i         (core_l1d_req_valid_i),
-      .lsu_core_req_ready_o         (l1d_core_req_ready_o),
+      .lsu_core_req_ready_o         (lsu_core_req_ready),
       .core_lsu_req_i               (core_l1d_req_i),
-      .lsu_core_rsp_valid_o         (l1d_core_rsp_valid_o),
+      .lsu_core_rsp_valid_o         (lsu_core_rsp_valid),
       .lsu_core_rsp_o               (l1d_core_rsp_o),
       .lsu_arr_tag_rd_s0_o          (lsu_arr_tag_rd_s0),
       .lsu_arr_tag_wr_s0_o          (lsu_arr_tag_wr_s0),
@@ -634,21 +650,21 @@ module bb_l1d
   bb_fabric_port u_fabric_port (
       .clk_i                    (fab_clk),
       .rst_ni                   (rst_sync_n),
-      .fab_home_link_up_o       (l1d_home_link_up_o),
+      .fab_home_link_up_o       (fab_home_link_up),
       .home_fab_link_up_i       (home_l1d_link_up_i),
-      .fab_home_req_valid_o     (l1d_home_req_valid_o),
+      .fab_home_req_valid_o     (fab_home_req_valid),
       .fab_home_req_o           (l1d_home_req_o),
       .home_fab_req_credit_i    (home_l1d_req_credit_i),
       .home_fab_snp_valid_i     (home_l1d_snp_valid_i),
       .home_fab_snp_i           (home_l1d_snp_i),
-      .fab_home_snp_credit_o    (l1d_home_snp_credit_o),
-      .fab_home_srsp_valid_o    (l1d_home_srsp_valid_o),
+      .fab_home_snp_credit_o    (fab_home_snp_credit),
+      .fab_home_srsp_valid_o    (fab_home_srsp_valid),
       .fab_home_srsp_o          (l1d_home_srsp_o),
       .home_fab_srsp_credit_i   (home_l1d_srsp_credit_i),
       .home_fab_dat_valid_i     (home_l1d_dat_valid_i),
       .home_fab_dat_i           (home_l1d_dat_i),
-      .fab_home_dat_credit_o    (l1d_home_dat_credit_o),
-      .fab_home_ack_valid_o     (l1d_home_ack_valid_o),
+      .fab_home_dat_credit_o    (fab_home_dat_credit),
+      .fab_home_ack_valid_o     (fab_home_ack_valid),
       .fab_home_ack_o           (l1d_home_ack_o),
       .home_fab_ack_credit_i    (home_l1d_ack_credit_i),
       .mshr_fab_req_valid_i     (mshr_fab_req_valid),
@@ -692,11 +708,11 @@ module bb_l1d
       .apb_pwr_pwdata_i(apb_l1d_pwdata_i),
       .apb_pwr_pstrb_i(apb_l1d_pstrb_i),
       .apb_pwr_pprot_i(apb_l1d_pprot_i),
-      .pwr_apb_pready_o(l1d_apb_pready_o),
+      .pwr_apb_pready_o(pwr_apb_pready),
       .pwr_apb_prdata_o(l1d_apb_prdata_o),
-      .pwr_apb_pslverr_o(l1d_apb_pslverr_o),
-      .pwr_irq_o(l1d_irq_o),
-      .pwr_down_ready_o(l1d_pwr_down_ready_o),
+      .pwr_apb_pslverr_o(pwr_apb_pslverr),
+      .pwr_irq_o(pwr_irq),
+      .pwr_down_ready_o(pwr_down_ready),
       .pwr_cg_override_o(pwr_cg_override),
       .pwr_lsu_port_close_o(pwr_lsu_port_close),
       .pwr_lsu_flush_active_o(pwr_lsu_flush_active),
@@ -711,7 +727,7 @@ module bb_l1d
       .snp_pwr_idle_i(snp_pwr_idle),
       .pwr_snp_detached_o(pwr_snp_detached),
       .fab_pwr_snp_valid_i(fab_snp_valid),
-      .fab_pwr_srsp_valid_i(l1d_home_srsp_valid_o),
+      .fab_pwr_srsp_valid_i(fab_home_srsp_valid),
       .pwr_fab_req_valid_o(pwr_fab_req_valid),
       .pwr_fab_req_o(pwr_fab_req),
       .fab_pwr_req_ready_i(fab_pwr_req_ready),
@@ -722,5 +738,21 @@ module bb_l1d
       .unit_pwr_errors_i     (lsu_pwr_errors | mshr_pwr_errors | vb_pwr_errors | snp_pwr_errors
                             | fab_pwr_errors)
   );
+
+  // Hold the control outputs low from the assertion of rst_ni
+  // The gate takes rst_ni from the pin, so a reset asserted while the home runs reaches these
+  // outputs in an ordinary timed path and not through the reset net and the clears of the flops.
+  assign l1d_core_req_ready_o  = lsu_core_req_ready && rst_out_n;
+  assign l1d_core_rsp_valid_o  = lsu_core_rsp_valid && rst_out_n;
+  assign l1d_home_link_up_o    = fab_home_link_up && rst_out_n;
+  assign l1d_home_req_valid_o  = fab_home_req_valid && rst_out_n;
+  assign l1d_home_snp_credit_o = fab_home_snp_credit && rst_out_n;
+  assign l1d_home_srsp_valid_o = fab_home_srsp_valid && rst_out_n;
+  assign l1d_home_dat_credit_o = fab_home_dat_credit && rst_out_n;
+  assign l1d_home_ack_valid_o  = fab_home_ack_valid && rst_out_n;
+  assign l1d_apb_pready_o      = pwr_apb_pready && rst_out_n;
+  assign l1d_apb_pslverr_o     = pwr_apb_pslverr && rst_out_n;
+  assign l1d_irq_o             = pwr_irq && rst_out_n;
+  assign l1d_pwr_down_ready_o  = pwr_down_ready && rst_out_n;
 
 endmodule

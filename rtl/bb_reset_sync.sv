@@ -5,7 +5,8 @@ module bb_reset_sync #(
 ) (
   input  logic clk_i,
   input  logic rst_ni,
-  output logic rst_no
+  output logic rst_no,
+  output logic rst_out_no
 );
 
   // The last stage drives the asynchronous resets of the block while the earlier stages feed it
@@ -24,5 +25,11 @@ module bb_reset_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  // Follow rst_ni at once for the output gates
+  // The synchronized reset reaches thousands of flops through a deep buffer tree, too late for an
+  // output that a running partner samples in the same cycle. The release still waits for the
+  // synchronizer.
+  assign rst_out_no = rst_ni && sync_q[STAGES-1];
 
 endmodule
