@@ -29,6 +29,13 @@ proc metric {name key} {
 # Check a figure against its bound. Only plain numbers pass, because Tcl also reads nan and inf,
 # and a corner with no timed path gives a slack of about 1e30.
 proc figure {label value bound} {
+  if {$bound eq "na"} {
+    puts [format "reports: %-48s %14s" $label $value]
+    if {$value ne "n/a"} {
+      fail "$label: expected n/a for $::env(DESIGN_NAME), read \"$value\""
+    }
+    return
+  }
   if {![regexp {^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$} $value]} {
     fail "$label: missing or not a plain number \"$value\""
     return
@@ -75,8 +82,9 @@ switch $stage {
       regexp $pattern $text -> setup hold reset_setup reset_hold
       figure "worst setup slack, $corner corner, ns" $setup slack
       figure "worst hold slack, $corner corner, ns" $hold slack
-      figure "reset to outputs setup slack, $corner corner, ns" $reset_setup slack
-      figure "reset to outputs hold slack, $corner corner, ns" $reset_hold slack
+      set reset_bound [expr {$::env(DESIGN_NAME) eq "bb_l1d" ? "slack" : "na"}]
+      figure "reset to outputs setup slack, $corner corner, ns" $reset_setup $reset_bound
+      figure "reset to outputs hold slack, $corner corner, ns" $reset_hold $reset_bound
     }
 
     # Check the electrical rules of the routed design against the Liberty limits

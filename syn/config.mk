@@ -44,8 +44,7 @@ export CORNERS = slow fast
 
 # The flow reports the worst slack over all corners only, so a hook in its final report, which
 # times the design on the parasitics extracted from the routed wires, adds the worst slack of each.
-# The hook also times the reset through the asynchronous clears to the outputs, which the flow's
-# own timing leaves out.
+# The hook also gives the worst slack from rst_ni through the output gates of the L1D.
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
 
 # Floorplans of the block and of each unit laid out alone, die and core corners in um

@@ -6,7 +6,8 @@
 # -0.5 ns holds every output until 0.5 ns after the edge, which is what the partner's own minimum
 # input delay assumes. The home's cache-port and I/O-port inputs may arrive up to 8.75 ns after the
 # edge, the cycle less the partner's output delay, because a reset asserted in an L1D or the I/O
-# agent reaches them through the partner's asynchronous clears that late.
+# agent reaches them through the partner's output gates that late. The home's outputs on those
+# ports must then arrive within 3.75 ns, which is what the L1D assumes of its inputs.
 set io_delay_max 3.75
 set io_delay_min 0.5
 set output_hold_min -0.5
@@ -31,7 +32,21 @@ if {[current_design] eq "bb_home"} {
 set_output_delay -clock clk_i -max $io_delay_max [all_outputs]
 set_output_delay -clock clk_i -min $output_hold_min [all_outputs]
 
-# No timing exceptions. The synchronized reset is timed by its recovery and removal checks at every
-# stage, so the figures before placement, where its net of about 4,000 loads is still unbuffered,
-# show it as the worst setup path. Its assertion through the asynchronous clears to the outputs is
-# timed in the final report alone (syn/corner_slack.tcl), because OpenSTA leaves clear arcs out.
+# Link outputs of the home
+if {[current_design] eq "bb_home"} {
+  set_output_delay -clock clk_i -max $link_delay_max [get_ports {home_l1d_* home_io_*}]
+}
+
+# Reset release at a block top
+# The rise of rst_ni reaches only the reset synchronizer and the output gates, whose other input
+# from the synchronizer is still low then, and the synchronizer's flops exist to resolve it. The
+# release of every other flop comes from the synchronizer's last stage and is timed by the recovery
+# and removal checks. Without this exception the hold repair puts several nanoseconds of delay
+# cells into rst_ni, which the assertion then has to pass on its way to the outputs. Units laid out
+# alone keep their release checks, because in the block their reset comes from that last stage.
+if {[current_design] in {bb_l1d bb_home}} {
+  set_false_path -rise_from [get_ports rst_ni]
+}
+
+# The assertion reaches the control outputs of the L1D through the output gates, an ordinary path
+# that every step times.

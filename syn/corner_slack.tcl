@@ -1,7 +1,12 @@
 # Worst slack per corner
 
 # Find the worst slack of the paths from the reset input to the outputs, or none
+# Only the L1D gates its control outputs with rst_ni. The home's partners are reset with it, and a
+# unit laid out alone has no such gate, so both give n/a.
 proc reset_output_slack {corner check} {
+  if {[current_design] ne "bb_l1d"} {
+    return n/a
+  }
   set paths [find_timing_paths -from [get_ports rst_ni] -to [all_outputs] -corner $corner \
     -path_delay $check]
   if {[llength $paths] == 0} {
@@ -18,11 +23,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Time the reset through the asynchronous clears of the flops to the outputs
-# OpenSTA leaves the clear and preset arcs out of the timing graph unless this variable is set, so
-# without it no path leads from rst_ni to an output. It is set for this check alone, because with
-# it every flop with a clear also launches paths into the logic behind it, which are false.
-set ::sta_preset_clear_arcs_enabled 1
+# Time the reset through the output gates to the outputs
 set paths_report [file join $::env(REPORTS_DIR) 6_finish_reset_paths.rpt]
 file delete $paths_report
 foreach corner $::env(CORNERS) {
@@ -32,7 +33,6 @@ foreach corner $::env(CORNERS) {
   report_checks -from [get_ports rst_ni] -to [all_outputs] -corner $corner -path_delay min_max \
     -format full_clock_expanded >> $paths_report
 }
-set ::sta_preset_clear_arcs_enabled 0
 
 # Write the report
 set report [file join $::env(REPORTS_DIR) 6_finish_corner_slack.rpt]
