@@ -670,7 +670,7 @@ The checker ``bb_clock_gating_checker`` is bound to ``bb_l1d``. For every gate i
 Reset
 -----
 
-``rst_ni`` is asserted asynchronously and released through ``bb_reset_sync``, a two-flop synchronizer whose output resets every unit. Reset clears every control flop: every state entry becomes ``ST_I``, the PLRU trees become zero, the MSHRs, victim buffer, store buffer and replay queue are emptied, the credit counters are zero, the link-up flop is low and the power controller is in ``PWR_DETACHED`` with an attach pending. The RAM contents, the utag flops and the data payload of the queues are not reset and are never read before they are written.
+``rst_ni`` is asserted asynchronously and released through ``bb_reset_sync``, a two-flop synchronizer whose output resets every unit. The top ANDs each control output with ``rst_out_no`` of the synchronizer, which is ``rst_ni`` ANDed with the synchronizer's output. It falls with ``rst_ni`` and rises with the synchronized reset, so a reset asserted while the home runs reaches these outputs within the cycle through an ordinary timed path, and not through the buffer tree of the reset net (about 4,300 flops) and the clears of the output flops. Inside the block every unit uses the ungated flop outputs. Reset clears every control flop: every state entry becomes ``ST_I``, the PLRU trees become zero, the MSHRs, victim buffer, store buffer and replay queue are emptied, the credit counters are zero, the link-up flop is low and the power controller is in ``PWR_DETACHED`` with an attach pending. The RAM contents, the utag flops and the data payload of the queues are not reset and are never read before they are written.
 
 Build options
 -------------

@@ -626,3 +626,67 @@ The rules for power-down ready, the DetachAck, DAT that arrives before its reque
      - The architecture's event table now matches the register page, which is what the design counts.
      - ``dat_before_request`` (FILL_FLIT unchanged by stray flits)
      - passes
+
+Review of the reset of one L1D while the home runs
+---------------------------------------------------
+
+The rules for a reset of one L1D while the home keeps running, and the port budget that times it, were reviewed from the requirements, the two specifications, the architecture, the layout guide and the SDC alone. The first version cleared the flops of the L1D's outputs from ``rst_ni`` through a gate with the synchronizer's output and timed the assertion through the asynchronous clears. The review's second case replaced it with gates at the control outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 11 29 16 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - Q1
+     - The home drives a DAT flit to its pin 7 ns after the edge and passes its output delay of 3.75 ns, while the L1D times that input from 3.75 ns. Both sign-offs pass a path that takes 15 ns.
+     - sign-off passes a real failure
+     - The home's cache-port and I/O-port outputs get an output delay of 8.75 ns, so they must arrive within the 3.75 ns that the L1D assumes. The home specification states both figures.
+     - the SDC, measured by ``make pnr`` and ``sta`` on the placed home
+     - see the layout guide
+   * - Q2
+     - With the clears of the output flops on the fast reset, the path from ``rst_ni`` to a pin passes a net of a few hundred loads, the clear and the flop's path to the pin, about 10.2 ns against 8.75 ns, and the flow's repair cannot see it because the clear arcs are off.
+     - sign-off fails late
+     - Each control output is ANDed at the top with ``rst_out_no`` of the synchronizer, an ordinary path from an input to an output that every step of the flow times and repairs. The flops stay on the synchronized reset.
+     - ``make pnr`` (reset-path slack of the L1D)
+     - see the layout guide
+   * - Q3
+     - The port budget gives the whole cycle to the two blocks of a link, so a wire between them, clock skew or the output clamp of a powered-off L1D makes the partner miss setup or hold.
+     - sign-off passes a real failure
+     - Not fixed. The layout guide says that the budget leaves nothing between the blocks and that the integrator times that path at the top level. The README lists it.
+     - none
+     - open
+   * - Q4
+     - The home is reset in the middle of an AXI write burst while the memory keeps running. The memory takes the next burst's data as the rest of the cut burst.
+     - data corruption
+     - The home specification asks you to reset the memory's side of the AXI port and the APB requester with the home.
+     - none, a rule for the integrator
+     - not applicable
+   * - Q5
+     - The APB requester reset with one L1D is a bridge that other cores also use, so their accesses are cut off.
+     - unclear specification
+     - Not changed. The specification asks you to reset the APB requester with the block, which an integrator with a shared bridge cannot do. The README lists it.
+     - none
+     - open
+   * - Q6
+     - ``l1d_irq_o`` and ``l1d_pwr_down_ready_o`` fall late in the cycle in which ``rst_ni`` falls, and their receivers are not reset.
+     - unclear specification
+     - The Reset section names the gated outputs, says that they change within 8.75 ns of the edge in that cycle, and asks a receiver that keeps running to take them with that input delay.
+     - none, a rule for the integrator
+     - not applicable
+   * - Q7
+     - A flit or credit pulse that the L1D raised at the edge before ``rst_ni`` falls is withdrawn in the same cycle, and the specifications did not say whether it counts. A cache reset some cycles after the home would see the home's outputs fall while it runs.
+     - unclear specification
+     - The Reset section says that such a flit or pulse is never taken, and that a cache's ``rst_ni`` falls in the same cycle as the home's or earlier.
+     - the testbenches' reset tests, which assert ``rst_ni`` between edges
+     - passes
+   * - Q8
+     - A credit pulse in the first cycle in which both link-up levels are high could be dropped by a receiver that counts from a registered link-up.
+     - hang with another partner
+     - The Fabric port section says that the first initial credit leaves no earlier than the cycle after both link-up levels are high, and that a pulse counts in every cycle in which its sender's link-up is high, which is what both blocks do.
+     - the link-up tests of the home and the L1D
+     - passes

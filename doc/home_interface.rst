@@ -3,7 +3,7 @@ Bushbaby home node interface specification
 
 The Bushbaby home node (``bb_home``) is the directory home for four Bushbaby-L1D caches. It serializes their requests per line, keeps a snoop filter that records which caches hold each line, snoops only those caches, moves lines between caches and memory, and performs the atomics of caches built without ``AMO_EN``. It also serves one I/O port with non-caching reads and writes. You can use it alone: each cache port is the home end of the L1D's fabric link, the memory side is an AXI4 manager, and a port whose link-up input stays low is simply unused. This page gives everything that can be seen at its ports and registers. Where requests can meet on one line or resource, it gives the outcome, or says that the order is free.
 
-The block has one clock (``clk_i``, 80 MHz) and one active-low asynchronous reset (``rst_ni``). Every output is driven from a flop. Every input may arrive up to 3.75 ns after the clock edge, and every input of a cache port or the I/O port up to 8.75 ns.
+The block has one clock (``clk_i``, 80 MHz) and one active-low asynchronous reset (``rst_ni``). Every output is driven from a flop. Every input may arrive up to 3.75 ns after the clock edge, and every input of a cache port or the I/O port up to 8.75 ns. Every output of a cache port or the I/O port arrives within 3.75 ns of the edge, and every other output within 8.75 ns.
 
 Ports
 -----
@@ -254,7 +254,7 @@ Reset
 
 ``rst_ni`` is asserted asynchronously and released through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop, every queue and every transaction. While the block is in reset every output valid, ready and credit return is low, so no port accepts a transfer. After reset the home clears its snoop filter, one set per cycle, and raises its link-up outputs when the walk is done (512 cycles). STATUS.READY then reads 1. The contents of memory are kept.
 
-A reset of the home loses every line the caches hold, and every cache and the I/O agent must be reset with it. The L1D specification requires this of each cache when the home's link-up falls, so the home and its caches leave reset together.
+A reset of the home loses every line the caches hold, and every cache and the I/O agent must be reset with it, in the same cycle or earlier, so the home and its caches leave reset together. Reset the memory's side of the AXI port (the interconnect and the memory controller) and the APB requester with the home too, because a burst or an access that the reset cuts short is never completed, and the memory would take the next burst's data as the rest of it.
 
 Endpoint reset
 ~~~~~~~~~~~~~~

@@ -3,7 +3,7 @@ Bushbaby-L1D interface specification
 
 Bushbaby-L1D is a 32 KiB, 4-way set-associative, write-back L1 data cache with 64-byte lines, kept coherent with MOESI. It sits between one in-order RV64 core and a directory home node. It has one clock (``clk_i``, 80 MHz) and one active-low asynchronous reset (``rst_ni``). This page gives everything that can be seen at its ports and registers. Where two requests can meet on one address or resource, it gives the outcome, or says that the order is free.
 
-Every output is driven from a flop. Every input may arrive up to 3.75 ns after the clock edge.
+Every output is driven from a flop, the control outputs through the reset gate described under Reset. Every input may arrive up to 3.75 ns after the clock edge.
 
 Addresses
 ---------
@@ -132,7 +132,7 @@ ACK              home                       1 to 31
 
 The cache counts at most 31 credits per channel, so the home must never hold more than 31 of its own credits outstanding at the cache.
 
-Each end drives a link-up level. ``l1d_home_link_up_o`` is low during reset and rises at the third rising edge of ``clk_i`` after ``rst_ni`` rises. A receiver returns its initial credits, one pulse per cycle, only after it sees the other end's link-up high. The counters of the credits it holds stay at zero while the other end's link-up is low. The two ends may therefore leave reset in different cycles without losing credits. If the home's link-up falls while the cache is out of reset, the cache must be reset too.
+Each end drives a link-up level. ``l1d_home_link_up_o`` is low during reset and rises at the third rising edge of ``clk_i`` after ``rst_ni`` rises. A receiver returns its first initial credit no earlier than the cycle after the first one in which both link-up levels are high, and then one pulse per cycle. A credit pulse counts in every cycle in which the link-up of its sender is high, and the counters of the credits a sender holds stay at zero while the other end's link-up is low. The two ends may therefore leave reset in different cycles without losing credits. If the home's link-up falls while the cache is out of reset, the cache must be reset too.
 
 The cache returns a DAT credit in the cycle after each DAT flit, because every DAT flit sinks in its arrival cycle. It returns the SNP credit with the last SRSP flit of the snoop's response.
 
@@ -365,7 +365,9 @@ Reset
 
 The reset takes effect asynchronously and is released on the clock through a synchronizer, so the block leaves reset two clock edges after ``rst_ni`` rises. Reset clears every control flop. Every line becomes I, the MSHRs, victim buffer and store buffer are emptied, every credit counter is zero and the block is not attached (STATUS reads ATTACHING). RAM contents are kept and ignored. No port accepts a transfer while the logic behind it is in reset: ready, credit returns and every valid output are low.
 
-The block has one clock domain, so a reset of the block alone resets all of it. Reset the core and the APB requester with it, because an access in progress when the reset is asserted gets no response. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives. For such a reset you must assert ``rst_ni`` synchronously to ``clk_i``, launched by a flop on ``clk_i`` and arriving within the 3.75 ns of every input. The block's sign-off times the path from ``rst_ni`` through the reset synchronizer and the asynchronous clears to every output, with no exception on ``rst_ni``, and requires every output that the reset clears to change within 8.75 ns of the clock edge. The home times its cache-port inputs against that figure.
+The block has one clock domain, so a reset of the block alone resets all of it. Reset the core and the APB requester with it, because an access in progress when the reset is asserted gets no response. A reset of the block while the home keeps running loses the lines the block held. The home must reset its endpoint for this cache at the same time, and it forgets this cache when the Attach arrives. For such a reset you must assert ``rst_ni`` synchronously to ``clk_i``, launched by a flop on ``clk_i`` and arriving within the 3.75 ns of every input. A reset of the home resets every cache with it, so the ``rst_ni`` of a cache must fall in the same cycle as the home's or earlier.
+
+The control outputs (``l1d_core_req_ready_o``, ``l1d_core_rsp_valid_o``, ``l1d_home_link_up_o``, every ``l1d_home_*_valid_o`` and ``l1d_home_*_credit_o``, ``l1d_apb_pready_o``, ``l1d_apb_pslverr_o``, ``l1d_irq_o`` and ``l1d_pwr_down_ready_o``) leave their flops through a gate that holds them low from the moment ``rst_ni`` falls until the synchronizer releases the block. A valid, credit pulse, ready or level that the block raised at the edge before ``rst_ni`` falls is therefore withdrawn within that cycle and is never taken. These outputs change within 8.75 ns of the edge in that cycle, and the block's sign-off times the path from ``rst_ni`` through the gates to them. A receiver that keeps running through the reset must take them with that input delay, as the home does on its cache-port inputs. The payload outputs are not gated, because their valid is low.
 
 Build options
 -------------

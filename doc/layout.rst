@@ -1,7 +1,7 @@
 Bushbaby-L1D layout
 ===================
 
-Bushbaby-L1D is laid out with the OpenROAD flow scripts on IHP SG13G2 at 80 MHz. The flow takes ``syn/constraint.sdc`` unchanged for the L1D, for the home node and for every unit laid out alone. It sets a 12.5 ns clock on ``clk_i`` and the port delays of the table below, relative to that clock, with no timing exception, so ``rst_ni`` is timed as any other input. ``make pnr`` runs the flow from floorplan to its final report, which extracts the parasitics of the routed wires with OpenRCX and times the design on them, and then checks the flow's reports. The configuration is in ``syn/config.mk``, the power grid in ``syn/pdn.tcl`` and the macro placement of the block in ``syn/macro_place.tcl``.
+Bushbaby-L1D is laid out with the OpenROAD flow scripts on IHP SG13G2 at 80 MHz. The flow takes ``syn/constraint.sdc`` unchanged for the L1D, for the home node and for every unit laid out alone. It sets a 12.5 ns clock on ``clk_i`` and the port delays of the table below, relative to that clock. Its one timing exception is the release of ``rst_ni`` at the top of a block, described below. ``make pnr`` runs the flow from floorplan to its final report, which extracts the parasitics of the routed wires with OpenRCX and times the design on them, and then checks the flow's reports. The configuration is in ``syn/config.mk``, the power grid in ``syn/pdn.tcl`` and the macro placement of the block in ``syn/macro_place.tcl``.
 
 Port budget
 -----------
@@ -28,12 +28,17 @@ Port budget
    * - input delay, maximum, on the cache-port and I/O-port inputs of ``bb_home`` (``l1d_home_*``, ``io_home_*``)
      - 8.75 ns
      - A reset of the partner while the home runs can change these inputs as late as the clock period less the partner's maximum output delay.
+   * - output delay, maximum, on the cache-port and I/O-port outputs of ``bb_home`` (``home_l1d_*``, ``home_io_*``)
+     - 8.75 ns
+     - The L1D takes these outputs as inputs with the input delay of 3.75 ns.
 
-The minimum delays split the hold budget of a link between its two ends. The minimum output delay of one block checks the half that the other block assumes at its inputs, so a hold miss on a link between the L1D and the home fails the sign-off of the block that drives it.
+The minimum delays split the hold budget of a link between its two ends. The minimum output delay of one block checks the half that the other block assumes at its inputs, so a hold miss on a link between the L1D and the home fails the sign-off of the block that drives it. The maximum delays split the cycle the same way: 8.75 ns for the L1D's side and 3.75 ns for the home's side of a link from the L1D, and 3.75 ns and 8.75 ns for a link from the home. The budget leaves nothing for wires between the blocks or for the output clamp of a powered-off L1D, so an integrator places the two ends of a link close together and times that path at the top level.
 
-A block that is reset while its link partner keeps running must have ``rst_ni`` asserted synchronously to ``clk_i`` (*Bushbaby-L1D interface specification*, Reset). The assertion then reaches the outputs through the reset synchronizer and the asynchronous clears of the flops. Timed against the input and output delays above, the sign-off requires every output that the reset clears to change within 8.75 ns of the edge, so that the home takes that change on its link inputs as an ordinary data change. The whole L1D misses this (see the results below). The home's own reset must reset every cache and the I/O agent with it, so the inputs of the L1D keep 3.75 ns. The SDC tests the top with ``current_design``, which OpenSTA answers in every step of the flow and in a session of your own, and gives the 8.75 ns only when the top is ``bb_home``.
+A block that is reset while its link partner keeps running must have ``rst_ni`` asserted synchronously to ``clk_i`` (*Bushbaby-L1D interface specification*, Reset). The L1D ANDs each control output with ``rst_ni`` through the reset synchronizer's ``rst_out_no``, so the assertion reaches these outputs through two gates, an ordinary path from an input to an output that every step of the flow times and repairs against the 3.75 ns input delay and the 3.75 ns output delay. The flops behind the gates, and the rest of the block, are cleared by the buffer tree of the synchronized reset, which reaches about 4,300 flops, but the gates hold the outputs low until that reset is released. The final report gives the worst slack of the paths from ``rst_ni`` to the outputs of the L1D separately, and ``make pnr`` checks it. The home needs no such gates, because every cache and the I/O agent are reset with it. For the home and for a unit laid out alone the figure reads n/a. The SDC tests the top with ``current_design``, which OpenSTA answers in every step of the flow and in a session of your own, and gives the 8.75 ns delays only when the top is ``bb_home``.
 
-Note that OpenSTA leaves the clear and preset arcs of the flops out of its timing graph unless ``sta_preset_clear_arcs_enabled`` is set. Without it, no path leads from ``rst_ni`` to an output, neither a constrained nor an unconstrained one, and the flow's timing repair never sees these paths. The final report therefore times them separately with the variable set (``syn/corner_slack.tcl``), and ``make pnr`` checks their slack. The variable stays off for the rest of the flow, because every flop with a clear would then also launch paths into the logic behind it, which are false. To see the paths yourself in ``sta`` or ``openroad``, set the variable before ``report_checks -from [get_ports rst_ni] -to [all_outputs]``.
+At the top of a block the SDC declares the rise of ``rst_ni`` a false path. That edge reaches only the flops of the reset synchronizer, which exist to resolve it, and the output gates, whose other input is still low then. The release of every other flop comes from the last stage of the synchronizer and is timed by the recovery and removal checks. Without the exception the hold repair meets the removal check of the synchronizer with about 5 ns of delay cells in ``rst_ni``, which the assertion then passes too. A unit laid out alone keeps the release checks on its ``rst_ni``, because in the block that reset comes from the synchronizer.
+
+Note that OpenSTA leaves the clear and preset arcs of the flops out of its timing graph unless ``sta_preset_clear_arcs_enabled`` is set, and the flow leaves it off. The paths from ``rst_ni`` through the clears are therefore not timed, and with the gates they need not be.
 
 Running the flow
 ----------------
@@ -119,9 +124,9 @@ Checks of make pnr
    * - worst setup and hold slack, slow and fast corner, on the extracted parasitics
      - ``6_finish_corner_slack.rpt``
      - at least 0 ns each
-   * - worst setup and hold slack from ``rst_ni`` through the asynchronous clears to the outputs, slow and fast corner, on the extracted parasitics
+   * - worst setup and hold slack from ``rst_ni`` through the output gates to the outputs of the L1D, slow and fast corner, on the extracted parasitics
      - ``6_finish_corner_slack.rpt``, with the worst paths in ``6_finish_reset_paths.rpt``
-     - at least 0 ns each
+     - at least 0 ns each for ``bb_l1d``, n/a for any other top
    * - max-slew and max-capacitance violations after routing
      - ``finish__timing__drv__max_slew`` and ``finish__timing__drv__max_cap`` in ``6_report.json``
      - 0 each
@@ -129,7 +134,7 @@ Checks of make pnr
      - ``6_report.json``, ``5_1_grt.json``
      - reported
 
-The router runs again after each antenna repair and writes its metrics again, so the last entry of a metric is taken. The flow's metrics give the worst slack over both corners only, so ``syn/corner_slack.tcl`` is hooked into the final report (``POST_FINAL_REPORT_TCL``) and writes the worst setup and hold slack of each corner. A corner with no timed path gives a slack of about 10\ :sup:`30` and fails. A design with no timed path from ``rst_ni`` to an output gives ``none`` for the reset paths and fails too.
+The router runs again after each antenna repair and writes its metrics again, so the last entry of a metric is taken. The flow's metrics give the worst slack over both corners only, so ``syn/corner_slack.tcl`` is hooked into the final report (``POST_FINAL_REPORT_TCL``) and writes the worst setup and hold slack of each corner. A corner with no timed path gives a slack of about 10\ :sup:`30` and fails. An L1D with no timed path from ``rst_ni`` to an output gives ``none`` for the reset paths and fails too.
 
 ``make synth`` reads the cell count and area, macros included, from ``synth_stat.txt``. The flow's timing right after synthesis is not read, because the reset net of about 4,000 loads is still unbuffered there and dominates it.
 
