@@ -687,7 +687,7 @@ Option at 0             Inside the block
 Timing budget
 -------------
 
-The block runs at 80 MHz, a period of 12.5 ns. Every top-level output comes from a flop, and every top-level input may arrive 3.75 ns into the cycle. The slow-corner clock-to-output times of the macros are 7.3 ns for a data bank, 5.1 ns for a tag or duplicate tag macro and 5.2 ns for the fill buffer. The paths below are expected to be the longest. Their logic delays are design estimates, not synthesis results.
+The block runs at 80 MHz, a period of 12.5 ns. Every top-level output comes from a flop, the control outputs through the reset gate of the top, and every top-level input may arrive 3.75 ns into the cycle. The slow-corner clock-to-output times of the macros are 7.3 ns for a data bank, 5.1 ns for a tag or duplicate tag macro and 5.2 ns for the fill buffer. The paths below are expected to be the longest. Their logic delays are design estimates, not synthesis results.
 
 .. list-table::
    :header-rows: 1

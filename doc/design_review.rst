@@ -646,14 +646,14 @@ The rules for a reset of one L1D while the home keeps running, and the port budg
      - The home drives a DAT flit to its pin 7 ns after the edge and passes its output delay of 3.75 ns, while the L1D times that input from 3.75 ns. Both sign-offs pass a path that takes 15 ns.
      - sign-off passes a real failure
      - The home's cache-port and I/O-port outputs get an output delay of 8.75 ns, so they must arrive within the 3.75 ns that the L1D assumes. The home specification states both figures.
-     - the SDC, measured by ``make pnr`` and ``sta`` on the placed home
-     - see the layout guide
+     - the SDC, timed on the home after its clock tree
+     - missed by 1.82 ns after the clock tree, listed in the README
    * - Q2
      - With the clears of the output flops on the fast reset, the path from ``rst_ni`` to a pin passes a net of a few hundred loads, the clear and the flop's path to the pin, about 10.2 ns against 8.75 ns, and the flow's repair cannot see it because the clear arcs are off.
      - sign-off fails late
      - Each control output is ANDed at the top with ``rst_out_no`` of the synchronizer, an ordinary path from an input to an output that every step of the flow times and repairs. The flops stay on the synchronized reset.
      - ``make pnr`` (reset-path slack of the L1D)
-     - see the layout guide
+     - +3.95 ns after global routing
    * - Q3
      - The port budget gives the whole cycle to the two blocks of a link, so a wire between them, clock skew or the output clamp of a powered-off L1D makes the partner miss setup or hold.
      - sign-off passes a real failure

@@ -141,62 +141,7 @@ The router runs again after each antenna repair and writes its metrics again, so
 Results with the current port budget
 ------------------------------------
 
-These figures were measured with the SDC and the checks described above. The L1D and the home were timed by hand in ``sta`` on the netlist of ``make synth`` (``1_2_yosys.v``), before placement, with ideal clocks and no wire parasitics. The netlist of the L1D is of the RTL of commit ada61ed and that of the home of commit 4c9f512 (``make synth SYN_TOP=bb_home SYN_CORES=2``, 40 minutes). ``bb_fabric_port`` was laid out on its RTL of commit 9bb2919 to the final report by ``make pnr SYN_TOP=bb_fabric_port SYN_CORES=2`` (17 minutes), whose slacks are on the extracted parasitics.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 30 24
-
-   * - Figure
-     - Result
-     - Make target and stage
-   * - paths from ``rst_ni`` to the outputs of the L1D, default arcs of OpenSTA
-     - none found, constrained or unconstrained
-     - ``make synth``, before placement
-   * - worst setup slack from ``rst_ni`` through the reset synchronizer and the asynchronous clears to an output of the L1D, slow / fast corner
-     - −92.64 / −34.19 ns, at ``l1d_core_req_ready_o``
-     - ``make synth``, before placement
-   * - worst hold slack of the same paths, slow / fast corner
-     - +96.67 / +38.76 ns
-     - ``make synth``, before placement
-   * - ``bb_fabric_port``, worst setup slack, slow / fast corner
-     - 3.082 / 4.221 ns
-     - ``make pnr``, final report
-   * - ``bb_fabric_port``, worst hold slack, slow / fast corner
-     - 0.284 / 0.131 ns
-     - ``make pnr``, final report
-   * - ``bb_fabric_port``, worst hold slack at an output, slow / fast corner
-     - 0.541 / 0.131 ns, at ``fab_unit_dat_o[4]`` / ``fab_home_srsp_o[84]``
-     - ``make pnr``, final report
-   * - ``bb_fabric_port``, worst setup and hold slack from ``rst_ni`` through the asynchronous clears to an output, slow corner / fast corner
-     - 0.316 and 1.775 / 3.081 and 0.729 ns
-     - ``make pnr``, final report
-   * - ``bb_fabric_port``, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing
-     - 0 each, every check of ``make pnr`` passed
-     - ``make pnr``, final report
-   * - ``bb_fabric_port``, max-fanout violations after routing, cells after the last timing repair
-     - 1, 3,187 (2,640 with the earlier minimum output delay)
-     - ``make pnr``, final report
-   * - ``bb_home``, cells and area after synthesis, macros included
-     - 387,611 cells, 6.20 mm²
-     - ``make synth SYN_TOP=bb_home``
-   * - ``bb_home``, input bits with the input delay of 8.75 ns
-     - 1,233, every bit of ``l1d_home_*`` and ``io_home_*``
-     - ``make synth SYN_TOP=bb_home``, before placement
-   * - ``bb_home``, worst setup slack from the cache-port and I/O-port inputs, slow / fast corner
-     - +0.514 / +2.397 ns, from ``l1d_home_link_up_i[2]`` into ``req_pending_q[2]`` of cache port 2, no endpoint failing
-     - ``make synth SYN_TOP=bb_home``, before placement
-   * - ``bb_home``, worst hold slack from the same inputs, fast corner
-     - +0.521 ns
-     - ``make synth SYN_TOP=bb_home``, before placement
-
-The figures of the L1D before placement show that the reset paths to the outputs are checked, not whether they close. The last stage of the reset synchronizer (``u_reset_sync.sync_q[1]``, one ``sg13g2_dfrbpq_1``) drives 4,307 pins and 20.7 pF there, which takes 76.65 ns at the slow corner, and the clear of the output flop then sees a slew of about 100 ns. Placement buffers this net, so these figures say nothing of the slack after placement.
-
-The worst path from a link input of the home passes 28 cells, half of them buffers of ABC, and takes 3.05 ns of the 3.56 ns that the input delay of 8.75 ns and the setup time of the flop leave. The floorplan removes the buffers of ABC, but placement adds wires and clock skew, so this margin is not yet known for the placed home.
-
-In ``bb_fabric_port`` the minimum output delay of −0.5 ns is met by delay cells. The hold repair after the clock tree found 409 endpoints below its margin and inserted 481 delay cells, and the one after global routing added 47, so the unit has about a fifth more cells than with the earlier minimum output delay. The worst hold slack of the whole unit at the fast corner is that of an output. The reset path with the least setup slack ends at ``fab_pwr_busy_o``, a combinational output of the credit counters, and passes four of these delay cells, which the repair placed without seeing the reset path. In the block this output feeds ``bb_power_ctrl`` and the reset comes through the synchronizer, so the figure is that of the unit alone.
-
-The whole L1D was then laid out with the current port budget on the RTL of commit 9bb2919 (``make pnr SYN_CORES=4``, second floorplan of ``syn/config.mk``). It finished global routing and was in detailed routing when these figures were written down, so it has no routed figures. The figures of the flow come from its reports of each step (worst of both corners), and the others from ``sta`` run by hand on ``4_cts.odb`` and ``5_1_grt.odb`` with the parasitics estimated from the placement.
+These figures were measured with the SDC and the checks described above, on the RTL of commit 0ea66b9, which later commits leave unchanged. The whole L1D was laid out by ``make pnr`` with 4 threads to global routing and 6 threads from there, on the floorplan of ``syn/config.mk``. The figures of the flow come from its reports of each step, which give the worst of both corners. The others come from ``openroad`` run by hand on ``4_cts.odb`` and ``5_1_grt.odb`` with the SDC of the flow, both corners and parasitics estimated from the placement.
 
 .. list-table::
    :header-rows: 1
@@ -206,54 +151,89 @@ The whole L1D was then laid out with the current port budget on the RTL of commi
      - Result
      - Make target and stage
    * - cells and area after synthesis, macros included
-     - 166,574 cells, 3.69 mm²
+     - 162,440 cells, 3.68 mm²
      - ``make pnr``, synthesis step
    * - worst setup slack and total negative slack after the clock tree and its timing repair, worst of both corners
-     - −0.05 ns, −0.18 ns
+     - −0.45 ns, −51.5 ns, at the SRSP register of the fabric port (read data of a data bank)
      - ``make pnr``, ``4_cts_final.rpt``
-   * - hold buffers inserted by the repair after the clock tree
-     - 730
+   * - hold buffers inserted by the repair after the clock tree, and the hold slack it left
+     - 187, −0.345 ns at the fast corner from ``home_l1d_dat_i[71]`` to an acknowledge flag of the victim buffer (RSZ-0064)
      - ``make pnr``, clock tree step
-   * - worst setup slack, slow / fast corner
-     - −0.110 / +4.866 ns
-     - ``make pnr`` to the clock tree, then ``sta``
-   * - worst hold slack, slow / fast corner
-     - +0.222 / +0.195 ns
-     - ``make pnr`` to the clock tree, then ``sta``
-   * - worst hold slack at an output, slow / fast corner
-     - +3.92 / +1.79 ns, at ``l1d_pwr_down_ready_o``
-     - ``make pnr`` to the clock tree, then ``sta``
-   * - worst setup slack from ``rst_ni`` through the asynchronous clears to an output, slow / fast corner
-     - −8.53 / −0.95 ns, at ``l1d_core_req_ready_o``
-     - ``make pnr`` to the clock tree, then ``sta``
-   * - worst hold slack of the same paths, slow / fast corner
-     - +7.87 / +3.29 ns, at ``l1d_core_rsp_valid_o``
-     - ``make pnr`` to the clock tree, then ``sta``
    * - overflow of the global routing
      - none
      - ``make pnr``, global routing step
-   * - worst setup slack and total negative slack at the end of global routing, worst of both corners
-     - −0.34 ns, −23.3 ns
+   * - worst setup slack, total negative slack and failing endpoints at the end of global routing, worst of both corners
+     - −0.077 ns, −0.161 ns, 6
      - ``make pnr``, ``5_1_grt.json``
    * - worst hold slack at the end of global routing, worst of both corners
-     - +0.16 ns
+     - +0.19 ns
      - ``make pnr``, ``5_1_grt.json``
    * - max-slew, max-capacitance and max-fanout violations, cells, at the end of global routing
-     - 3, 0 and 32, 111,902 cells
+     - 0, 0 and 20, 110,333 cells
      - ``make pnr``, ``5_1_grt.json``
-   * - failing setup endpoints at the slow corner after global routing, and the worst path
-     - 41, from the read data of a tag to the enable of data bank 0 (−0.29 ns), then the replay queue's candidate register
-     - ``make pnr`` to global routing, then ``sta``
-   * - worst setup and hold slack of the reset paths to the outputs after global routing
-     - unchanged from the clock tree
-     - ``make pnr`` to global routing, then ``sta``
-   * - worst setup slack from ``rst_ni`` to an output of the link (``l1d_home_*``) after global routing, slow / fast corner
-     - −8.24 / −0.71 ns, at ``l1d_home_link_up_o``
-     - ``make pnr`` to global routing, then ``sta``
+   * - worst setup slack after global routing, slow / fast corner, and failing endpoints at the slow corner
+     - −0.654 / +4.563 ns, 5, at the enable of the MSHR file's clock gate, then the enables of tags 1 and 2
+     - ``make pnr`` to global routing, then ``openroad``
+   * - worst hold slack after global routing, slow / fast corner
+     - +0.185 / +0.113 ns
+     - ``make pnr`` to global routing, then ``openroad``
+   * - worst setup slack from ``rst_ni`` through the output gates, slow / fast corner, after the clock tree and after global routing
+     - +3.946 / +4.563 ns at ``l1d_home_srsp_valid_o``, 12 outputs timed
+     - ``make pnr`` to the clock tree and to global routing, then ``openroad``
+   * - worst hold slack of the same paths, slow / fast corner, which is also the worst hold slack at any output
+     - +0.582 / +0.244 ns at ``l1d_irq_o``
+     - ``make pnr`` to the clock tree and to global routing, then ``openroad``
+   * - detailed routing, extraction and the checks of ``make pnr``
+     - running when these figures were written down
+     - ``make pnr``
 
-The reset path to ``l1d_core_req_ready_o`` takes 13.53 ns after the input delay of 3.75 ns at the slow corner. Of that, 5.03 ns are eight delay cells that the hold repair put between ``rst_ni`` and the reset synchronizer to meet the removal check of its flops, 4.57 ns are the clear of the synchronizer and the six buffers of the reset net to the flop of the output, and 3.81 ns are the clear of that flop and the five buffers to the pin. The timing repair of the flow cannot see this path, because the clear arcs are off there. Removing the delay cells alone would leave about −3.5 ns. The path to ``l1d_home_link_up_o`` passes the same delay cells and twelve buffers of the reset net before the link-up flop of the fabric port.
+The reset path to ``l1d_home_srsp_valid_o`` takes 1.05 ns after the input delay of 3.75 ns at the slow corner: the input buffer, the gate of ``rst_out_no``, one buffer of its net of eight loads, the output gate and the output buffer. An earlier layout of the RTL of commit 9bb2919, whose output flops were cleared through the synchronized reset and whose SDC had no exception on the release of ``rst_ni``, missed by 8.24 ns after global routing, because the path passed 5 ns of delay cells in front of the synchronizer and twelve buffers of the reset net.
 
-Not run with the current port budget: the routing of the whole L1D, the placement and layout of the home, and the layout of every unit other than ``bb_fabric_port``.
+The slacks of the flow at the end of global routing are those of its own parasitics from the global routes, while the hand-run figures use the placement estimate, and the two differ most on the clock-gate enable of the MSHR file. Both show the same few endpoints failing by less than 0.7 ns, and the worst paths after the clock tree are the known ones from the macros' read data. The hold repair after the clock tree could not meet its margin on some link inputs, because the clock tree delays the flops by about 3.3 ns at the fast corner while the inputs may change 0.5 ns after the edge, so every such path needs about 3 ns of delay cells. The repair after global routing closed it.
+
+Units laid out alone
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Unit
+     - Cells after synthesis / after the flow
+     - Router DRC violations, unrouted nets, max-slew and max-capacitance violations
+     - Worst setup slack, slow / fast corner, ns
+     - Worst hold slack, slow / fast corner, ns
+     - Result of ``make pnr``
+   * - ``bb_fabric_port``
+     - 1,495 / 3,187
+     - 0 each
+     - 3.082 / 4.221
+     - 0.284 / 0.131
+     - passed
+   * - ``bb_power_ctrl``
+     - 3,270 / 3,308
+     - 0 each
+     - 5.254 / 7.408
+     - 0.211 / 0.176
+     - passed
+   * - ``bb_victim_buffer``
+     - 8,542 / 12,065
+     - 0 each
+     - 1.181 / 3.494
+     - 0.324 / 0.004
+     - passed
+   * - ``bb_snoop_ctrl``
+     - 836 / 2,208
+     - 0, 0, 2 max-slew and 1 max-capacitance
+     - 0.267 / 3.561
+     - 0.227 / 0.119
+     - failed on the max-slew and max-capacitance violations
+
+The two max-slew violations of ``bb_snoop_ctrl`` are on address pin ``A_ADDR[1]`` of two duplicate-tag macros, which one buffer drives (0.66 and 0.65 ns against the macro's 0.60 ns). After global routing the estimate was 0.47 ns, inside the repair's target, and the routed wire came out with about 40% more capacitance. The max-capacitance violation is on the read data pin ``A_DOUT[13]`` of tag 2 (0.065 pF against 0.064 pF), which drives one buffer about 320 µm away and which the repair cannot resize. The hold slack of ``bb_victim_buffer`` at the fast corner is that of an output driven straight from a flop, which the extracted clock reaches 0.22 ns earlier than the estimate of global routing did.
+
+The runs used ``SYN_CORES=1`` and took 12 to 37 minutes each, on the RTL of commit 86c542c, except ``bb_fabric_port``, whose RTL is unchanged since the layout with the same figures on commit 9bb2919. Every reset-path figure of a unit reads n/a, as described above. The worst hold slack of ``bb_fabric_port`` is that of an output, which the minimum output delay of −0.5 ns makes the repair meet with delay cells.
+
+Not run with the current port budget: ``bb_lsu``, ``bb_mshr_file`` and ``bb_arrays`` alone, which did not finish or did not meet the SDC alone before, and the routing of the home.
 
 Results of the whole block
 --------------------------
@@ -387,24 +367,37 @@ Home node
 
 The same flow takes the home node. ``make synth SYN_TOP=bb_home`` synthesizes the home node with ``rtl/bb_home.f`` and its eight ``RM_IHPSG13_2P_512x32_c2_bm_bist`` macros, and ``make pnr SYN_TOP=bb_home`` lays it out on a die of 3800 × 3800 µm. ``syn/macro_place_home.tcl`` puts four macros in a row along the top edge with their pins down and four along the bottom edge with their pins up, so the block's pins go on the left and right edges. The synthesized logic fills about 35% of the free core at a placement density of 0.35.
 
-The figures below come from an earlier synthesis of the home, on its RTL before back-invalidation and the endpoint-reset handling were added, which was then placed by the flow's ``place`` target with the settings of ``syn/config.mk``. The clock tree was built without its timing repair, and the home has not been routed. The figures are of the slow corner on estimated wires. The run used the earlier constraints, with an input delay of 3.75 ns on the link inputs and a minimum output delay of 0.5 ns.
+The figures below were measured with the current port budget on the RTL of the home as it stands (commit 0ea66b9, whose home files differ from the run's only in a comment). ``make synth SYN_TOP=bb_home SYN_CORES=2`` synthesized it in 23 minutes, and the flow's own ``floorplan``, ``place`` and ``cts`` targets, called with the arguments of ``syn/synth.mk`` and 2 threads, took 2, 28 and 27 minutes. The home has not been routed. The slacks come from ``openroad`` run by hand on ``3_place.odb`` and ``4_cts.odb`` with the SDC of the flow and parasitics estimated from the placement, and match the flow's own reports to within 1%.
 
-=============================================================== =========================================
-Figure                                                          Result
-=============================================================== =========================================
-cells and area after synthesis, macros included                 343,125 cells, 5.67 mm² (169,917 of the cells are buffers of ABC, which the floorplan removes)
-flip-flops                                                      26,345
-worst setup slack after placement                               −7.77 ns, 7,367 of 27,505 data endpoints failing
-worst hold slack after placement                                +0.12 ns
-worst setup slack after the clock tree, without timing repair   −7.91 ns
-=============================================================== =========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
 
-The worst paths after placement are these.
+   * - Figure
+     - After placement (ideal clock)
+     - After the clock tree and its repair
+   * - cells and area after synthesis, macros included
+     - 382,655 cells, 6.17 mm², 28,921 flip-flops (206,610 of the cells are buffers of ABC, which the floorplan removes)
+     -
+   * - cells and area in the flow
+     - 253,289, 5.38 mm²
+     - 276,326, 5.95 mm²
+   * - worst setup slack, total negative slack and failing endpoints, slow corner
+     - −10.32 ns, −24,568 ns, 10,961
+     - −6.14 ns, −21,364 ns, 11,827
+   * - worst hold slack and failing endpoints, fast corner
+     - −0.353 ns, 632, every one an output
+     - −0.011 ns, 1
+   * - worst setup slack from a cache-port or I/O-port input (input delay 8.75 ns)
+     - −3.22 ns
+     - −2.56 ns, from ``io_home_link_up_i`` to the IORSP register of the I/O port, through two hold delay cells of 2.67 ns
+   * - worst setup slack at an output, and failing outputs
+     - +1.60 ns
+     - −1.82 ns, 552 of 729 bits, every one a cache-port or I/O-port output with its output delay of 8.75 ns
+   * - timing checks that start at ``rst_ni``
+     - none
+     - none
 
-* The request table's admission, about 56 cells deep (−7.77 ns): the candidate check of 52 entries, the round-robin pick over them, the mux of the picked line and its compare with the 16 queued evictions and 24 ACK-wait entries.
-* The ACK-wait allocation (−3.40 ns): an ACK matched against the slots' lines, then the count of free entries.
-* The shared AMO ALU into every line-buffer bit of the slots (−2.82 ns).
-* The memory read issue (−0.89 ns): the compare with the queued evictions, the round-robin pick and the AR address.
-* The snoop filter's write path into the macros (−0.22 ns).
+The worst paths after the clock tree are in the request table (−6.14 ns, 56 cells from one dependency row to another), the engine (−3.04 ns), the I/O port (−2.56 ns) and the cache ports (−2.55 ns). The request table's admission was already the worst path of an earlier placement: the candidate check of 52 entries, the round-robin pick over them, the mux of the picked line and its compare with the 16 queued evictions and 24 ACK-wait entries. It must be split over two cycles before the home can meet 80 MHz.
 
-The admission must be split over two cycles before the home can meet 80 MHz. Note that the table grew by the four back-invalidation entries after this run.
+The clock tree of the home has a latency of 3.13 to 3.63 ns, and the port budget counts from the edge at the ``clk_i`` pin. The hold repair therefore pads every input path with about 3 ns of delay cells (11,476 hold buffers), which then count against the setup of the link inputs, and every output reaches its pin about 3.4 ns later than before the clock tree, which the 3.75 ns that the L1D allows for the home's link outputs cannot take. The L1D has the same latency, so a budget that counted from the partner's clock at its flops would give back these 3.4 ns on both sides. Such a budget is not in the SDC.

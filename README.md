@@ -6,7 +6,7 @@ This repository holds two blocks of the memory system of a quad-core RV64 contro
 
 Bushbaby-L1D is a private L1 data cache for an in-order RV64 core: 32 KiB, 4-way set-associative, 64-byte lines, write-back, kept coherent with MOESI over a credited five-channel fabric port. It is written in SystemVerilog for IHP SG13G2 with SRAM macros and one 80 MHz clock.
 
-This is release 1.0 of the block, with later repairs of its power-down ready, of the matching of DAT flits to requests that have left and of Fills that fail on some of their flits. It has every feature listed below and no known data corruption or hang. What was run for the release, and what was not, is listed in `doc/release.rst`.
+This is release 1.0 of the block, with later repairs of its power-down ready, of the matching of DAT flits to requests that have left, of Fills that fail on some of their flits, and of its control outputs at a reset asserted while the home runs, which now fall through gates straight from `rst_ni`. It has every feature listed below and no known data corruption or hang. What was run for the release, and what was not, is listed in `doc/release.rst`.
 
 ```
             core request/response                          APB
@@ -129,12 +129,13 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | pipeline model, three accesses per run, the third a store of a whole dword, no peer store | no error, every cover hit | no error, every cover hit, 2,469,430 states | `make model` |
 | protocol model, three addresses | no error | no error, 5,681,879 states (not rerun, the protocol model is unchanged since) | `make model-full` |
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
-| cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 166,574 cells, 3.69 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
+| cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 162,440 cells, 3.68 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed, on release 1.0 and again on the netlist of the design as it stands on main | `make gates` |
-| whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not measured, detailed routing running; after global routing worst setup slack −0.46 ns (4 endpoints) and hold +0.09 ns, worst of both corners | `make pnr` |
-| whole block, global routing overflow | none | none, after 7 extra iterations | `make pnr`, global routing step |
+| whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not measured, detailed routing running; after global routing worst setup slack −0.077 ns (6 endpoints) and hold +0.19 ns, worst of both corners | `make pnr` |
+| whole block, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.946 / +4.563 ns setup, +0.582 / +0.244 ns hold (slow / fast corner) after global routing | `make pnr` to global routing, then `openroad` |
+| whole block, global routing overflow | none | none | `make pnr`, global routing step |
 | whole block, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | not measured, detailed routing running | `make pnr` |
-| units laid out alone, every check of `make pnr` | pass | `bb_fabric_port`, `bb_power_ctrl`, `bb_victim_buffer` and `bb_snoop_ctrl` passed the checks of the release (`bb_snoop_ctrl` with 2 max-slew and 7 max-capacitance violations, which now fail), `bb_lsu` and `bb_mshr_file` not finished, `bb_arrays` misses the SDC alone; `bb_fabric_port` passed again with the current settings | `make pnr SYN_TOP=<unit>` |
+| units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_fabric_port`, `bb_power_ctrl` and `bb_victim_buffer` pass, `bb_snoop_ctrl` fails on 2 max-slew and 1 max-capacitance violations at macro pins with every slack positive; not run again: `bb_lsu` and `bb_mshr_file`, which never finished detailed routing alone, and `bb_arrays`, which misses the SDC alone | `make pnr SYN_TOP=<unit>` |
 
 ### Home node
 
@@ -167,10 +168,11 @@ The issues of the L1D are explained in `doc/release.rst`.
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is not yet shown on the routed whole L1D | after two floorplans the better one reached the first pass of detailed routing, with −0.46 ns of setup slack on 4 endpoints after global routing (`make pnr`); a third run, on the design as it stands and with the current port budget, ended global routing without overflow at −0.34 ns (41 endpoints at the slow corner, the worst from the read data of a tag to a bank enable) and was in detailed routing at the last check; `doc/layout.rst` gives all three |
-| the reset paths to the outputs miss the 8.75 ns that the interface specification (Reset) asks for | after the clock tree of the whole L1D, −8.53 ns at the slow corner and −0.95 ns at the fast corner from `rst_ni` through the asynchronous clears to `l1d_core_req_ready_o`, and −8.24 ns to `l1d_home_link_up_o` after global routing (`make pnr`, then `sta`); the flow's timing repair does not see these paths, and the hold repair puts 5 ns of delay cells in front of the reset synchronizer |
-| the home has not been laid out with the current port budget | its link inputs, timed for 8.75 ns, have +0.514 ns of setup slack before placement (`make synth SYN_TOP=bb_home`, then `sta`) |
-| small max-slew and max-capacitance violations are left after global routing | 2 max-slew (0.01 ns over) and 1 max-capacitance on macro pins in the second run, 3 max-slew and none in the third, made after the electrical repair; `make pnr` fails on any after routing |
+| 80 MHz is not yet shown on the routed whole L1D | after two floorplans the better one reached the first pass of detailed routing, with −0.46 ns of setup slack on 4 endpoints after global routing (`make pnr`); two later runs with the current port budget ended global routing without overflow at −0.34 ns (41 endpoints) and, on the design as it stands, at −0.077 ns (6 endpoints, the clock-gate enable of the MSHR file and the enables of two tags); `doc/layout.rst` gives them all |
+| the port budget leaves nothing between the blocks | each link's cycle is split between its two ends with nothing left over (8.75 ns for the L1D and 3.75 ns for the home on a link from the L1D, 3.75 ns and 8.75 ns on a link from the home), so the wires between the L1D and the home, clock skew between them and the output clamp of a powered-off L1D must be timed at the top level |
+| the APB requester must be reset with the L1D | an access still open when `rst_ni` falls is never answered, as the interface specification (Reset) says; an integrator whose APB bridge also serves other cores cannot follow that rule |
+| the home's link ports miss the current port budget after its clock tree | the worst cache-port or I/O-port input misses its 8.75 ns input delay by 2.56 ns, and 552 of its 729 output bits miss, every one a link output, by up to 1.82 ns against the 3.75 ns that the L1D allows (`make synth SYN_TOP=bb_home`, the flow's placement and clock tree, then `openroad`); the budget counts from the edge at `clk_i`, and the 3.1 to 3.6 ns of the clock tree go against it on both sides; the home has not been routed |
+| small max-slew and max-capacitance violations can be left after routing | none after global routing of the whole L1D as it stands, 2 max-slew and 1 max-capacitance at macro pins of `bb_snoop_ctrl` laid out alone after routing (0.06 ns and 0.001 pF over); `make pnr` fails on any after routing |
 | the router's DRC count is not a sign-off check | the router skips some LEF58 enclosure rules (DRT-0349), and no KLayout DRC or LVS is run |
 | a home link drop without a reset of the L1D is not handled | the interface specification requires the reset, and the proofs assume it |
 | the MSHR file proof is bounded | to 24 cycles, because PDR did not converge within five minutes |
@@ -184,7 +186,7 @@ The issues of the L1D are explained in `doc/release.rst`.
 | the home's back-invalidation victim is chosen round robin | a per-set pointer steps past each victim, so the way taken is the least recently allocated only once a set has filled in pointer order; the plan asks for the least recently allocated way |
 | a complete WriteBackDirty can be lost to an endpoint reset | one whose last flit has arrived but whose header has not yet entered the eviction queue is dropped with its data; its line then counts in LINE_LOST, as the specification (Endpoint reset) says, while the plan keeps it |
 | a WriteUnique cut short is not detected | its staging buffer takes the I/O port's next data flits as the missing beats, as the home specification (Errors) says |
-| the home misses 80 MHz | after placement the worst setup slack is −7.77 ns, in the request table's admission (52 entries checked, picked and compared with the locks in one cycle), then −3.40 ns in the ACK-wait allocation and −2.82 ns from the shared AMO ALU into the line buffers (`make synth SYN_TOP=bb_home`, then the flow's placement); the home has not been routed |
+| the home misses 80 MHz | after its clock tree the worst setup slack is −6.14 ns (11,827 endpoints at the slow corner), in the request table (56 cells from one dependency row to another), whose admission also checks, picks and compares 52 entries with the locks in one cycle, then −3.04 ns in the engine (`make synth SYN_TOP=bb_home`, the flow's placement and clock tree, then `openroad`) |
 | the transaction slot is long | `rtl/bb_home_slot.sv` has about 1,000 lines, past the house limit for one module |
 | the system test accepts older values after an L1D reset | every line that the reset core touched may read back an older value, not only the lines it owned; the exact set is checked by the home testbench |
 | two home proofs are bounded | the memory port to 10 cycles and the request table to 7, because unbounded proofs did not converge in five minutes |
