@@ -183,11 +183,31 @@ These figures were measured with the SDC and the checks described above, on the 
    * - worst hold slack of the same paths, slow / fast corner, which is also the worst hold slack at any output
      - +0.582 / +0.244 ns at ``l1d_irq_o``
      - ``make pnr`` to the clock tree and to global routing, then ``openroad``
-   * - detailed routing, extraction and the checks of ``make pnr``
-     - running when these figures were written down
+   * - router DRC violations, unrouted nets, antenna violations after detailed routing
+     - 0, 0, 0 (eleven routing passes, 55 minutes with 6 threads, 1,049 diodes)
+     - ``make pnr``, ``5_2_route.json``
+   * - cells and wire length after routing
+     - 111,382 cells, 8.98 m
+     - ``make pnr``, final report
+   * - worst setup slack, slow / fast corner, on the extracted parasitics, and failing endpoints at the slow corner
+     - −0.912 / +4.584 ns, 425
+     - ``make pnr``, final report
+   * - worst hold slack, slow / fast corner, on the extracted parasitics, and failing endpoints
+     - −0.470 / −0.198 ns, 294 / 220
+     - ``make pnr``, final report
+   * - worst setup and hold slack from ``rst_ni`` through the output gates, slow / fast corner, on the extracted parasitics
+     - +3.961 / +4.584 ns and +0.581 / +0.235 ns
+     - ``make pnr``, final report
+   * - max-slew, max-capacitance and max-fanout violations after routing
+     - 5, 1 and 105
+     - ``make pnr``, final report
+   * - result of ``make pnr``
+     - failed on the setup and hold slacks and the max-slew and max-capacitance violations (5 failures), every other check passed
      - ``make pnr``
 
 The reset path to ``l1d_home_srsp_valid_o`` takes 1.05 ns after the input delay of 3.75 ns at the slow corner: the input buffer, the gate of ``rst_out_no``, one buffer of its net of eight loads, the output gate and the output buffer. An earlier layout of the RTL of commit 9bb2919, whose output flops were cleared through the synchronized reset and whose SDC had no exception on the release of ``rst_ni``, missed by 8.24 ns after global routing, because the path passed 5 ns of delay cells in front of the synchronizer and twelve buffers of the reset net.
+
+The block is routed without a DRC violation, but it misses setup and hold on the extracted wires. The worst setup paths start at ``core_l1d_req_valid_i`` and end at the enables of the tags. The hold repair had padded them with ten delay cells (6.5 ns at the slow corner), because the clock tree delays the tags by about 4.2 ns while the input may change 0.5 ns after the edge, and the input's setup then has to carry these cells. The worst hold paths run from flops on the MSHR file's gated clock, which the routed tree reaches 2.56 ns after the edge, to flops of the arrays reached at 3.84 ns. The skew of the routed clock tree is 2.96 ns, and no repair runs after detailed routing, so the hold slack of +0.19 ns at the end of global routing became −0.47 ns. The max-slew violations are two pins of one net at 3.14 ns against 2.51 ns, the enable of the store buffer's clock gate and its driver, and an address pin of tag 2 (0.75 ns against 0.60 ns), and the max-capacitance violation is one buffer at 0.31 pF against 0.30 pF.
 
 The slacks of the flow at the end of global routing are those of its own parasitics from the global routes, while the hand-run figures use the placement estimate, and the two differ most on the clock-gate enable of the MSHR file. Both show the same few endpoints failing by less than 0.7 ns, and the worst paths after the clock tree are the known ones from the macros' read data. The hold repair after the clock tree could not meet its margin on some link inputs, because the clock tree delays the flops by about 3.3 ns at the fast corner while the inputs may change 0.5 ns after the edge, so every such path needs about 3 ns of delay cells. The repair after global routing closed it.
 
@@ -282,7 +302,7 @@ The whole block was laid out on the design of release 1.0 (commit ea8194e, whose
      - 110,603
    * - detailed routing, extraction and final report
      - not run
-     - running when these figures were written down
+     - stopped in the first routing pass, with the release's design
 
 The earlier run of ``make pnr`` on the 2600 × 2400 µm die, with the macros placed by the flow and a density of 0.60, was stopped in global routing after 110 minutes and 56 iterations to remove overflow. Both new floorplans route globally without overflow, and Metal4 and Metal5 stay almost free.
 

@@ -71,7 +71,7 @@ A full ``.ci/run`` of release 1.0 in a fresh clone took 69 minutes of wall time 
 Known issues
 ------------
 
-The whole block is not yet shown at 80 MHz after routing. Its global routing ends without overflow, but with a worst setup slack of −0.46 ns on 4 endpoints, the worst from a tag's read data to the S2 register of the pipeline, and its detailed routing had not finished. The *Bushbaby-L1D layout* guide (Results of the whole block) gives the figures.
+The whole block is not yet shown at 80 MHz after routing. For the release its global routing ended without overflow, but with a worst setup slack of −0.46 ns on 4 endpoints, the worst from a tag's read data to the S2 register of the pipeline, and its detailed routing had not finished. A later run on the repaired design routed the whole block without a DRC violation and missed setup by 0.91 ns and hold by 0.47 ns on the extracted parasitics. The *Bushbaby-L1D layout* guide (Results of the whole block, and Results with the current port budget) gives the figures.
 
 After global routing, 2 max-slew violations (``A_BM[48]`` of data bank 1 and ``A_MEN`` of duplicate tag 0, at most 0.01 ns over 0.60 ns) and 1 max-capacitance violation (``B_DOUT[12]`` of fill buffer half 0, 0.08 pF against 0.064 pF) are left. The electrical repair of that step left none, so they came from the timing repair and the incremental routing after it. ``make pnr`` fails when any max-slew or max-capacitance violation is left after routing. The release runs of ``bb_snoop_ctrl`` listed 2 max-slew violations (address pins of two duplicate tag macros, 0.61 ns against 0.60 ns) and 7 max-capacitance violations, which the reader now fails, and that unit was not laid out again.
 

@@ -131,10 +131,10 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
 | cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 162,440 cells, 3.68 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed, on release 1.0 and again on the netlist of the design as it stands on main | `make gates` |
-| whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not measured, detailed routing running; after global routing worst setup slack −0.077 ns (6 endpoints) and hold +0.19 ns, worst of both corners | `make pnr` |
-| whole block, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.946 / +4.563 ns setup, +0.582 / +0.244 ns hold (slow / fast corner) after global routing | `make pnr` to global routing, then `openroad` |
+| whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | missed on the design as it stands: setup −0.912 / +4.584 ns and hold −0.470 / −0.198 ns (slow / fast corner), 425 setup and 294 hold endpoints failing at the slow corner | `make pnr` |
+| whole block, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.961 / +4.584 ns setup, +0.581 / +0.235 ns hold (slow / fast corner), on the extracted parasitics | `make pnr` |
 | whole block, global routing overflow | none | none | `make pnr`, global routing step |
-| whole block, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | not measured, detailed routing running | `make pnr` |
+| whole block, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | 0 router DRC violations and 0 unrouted nets; 5 max-slew and 1 max-capacitance violations | `make pnr` |
 | units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_fabric_port`, `bb_power_ctrl` and `bb_victim_buffer` pass, `bb_snoop_ctrl` fails on 2 max-slew and 1 max-capacitance violations at macro pins with every slack positive; not run again: `bb_lsu` and `bb_mshr_file`, which never finished detailed routing alone, and `bb_arrays`, which misses the SDC alone | `make pnr SYN_TOP=<unit>` |
 
 ### Home node
@@ -168,11 +168,11 @@ The issues of the L1D are explained in `doc/release.rst`.
 
 | Issue | Reason |
 |---|---|
-| 80 MHz is not yet shown on the routed whole L1D | after two floorplans the better one reached the first pass of detailed routing, with −0.46 ns of setup slack on 4 endpoints after global routing (`make pnr`); two later runs with the current port budget ended global routing without overflow at −0.34 ns (41 endpoints) and, on the design as it stands, at −0.077 ns (6 endpoints, the clock-gate enable of the MSHR file and the enables of two tags); `doc/layout.rst` gives them all |
+| the routed whole L1D misses 80 MHz | on the design as it stands the whole L1D routes without a DRC violation, and on the extracted parasitics the worst setup slack is −0.912 ns (425 endpoints, from `core_l1d_req_valid_i` through ten hold delay cells to the tag enables) and the worst hold slack −0.470 / −0.198 ns at the slow / fast corner (gated MSHR clock against the arrays' clock, 2.96 ns of routed clock skew), with 5 max-slew and 1 max-capacitance violations (`make pnr`); the input paths carry the delay cells because the port budget counts from the edge at `clk_i` while the tree delays the flops by about 4 ns; earlier floorplans and runs ended global routing at −0.46, −0.34 and −0.077 ns, and `doc/layout.rst` gives them all |
 | the port budget leaves nothing between the blocks | each link's cycle is split between its two ends with nothing left over (8.75 ns for the L1D and 3.75 ns for the home on a link from the L1D, 3.75 ns and 8.75 ns on a link from the home), so the wires between the L1D and the home, clock skew between them and the output clamp of a powered-off L1D must be timed at the top level |
 | the APB requester must be reset with the L1D | an access still open when `rst_ni` falls is never answered, as the interface specification (Reset) says; an integrator whose APB bridge also serves other cores cannot follow that rule |
 | the home's link ports miss the current port budget after its clock tree | the worst cache-port or I/O-port input misses its 8.75 ns input delay by 2.56 ns, and 552 of its 729 output bits miss, every one a link output, by up to 1.82 ns against the 3.75 ns that the L1D allows (`make synth SYN_TOP=bb_home`, the flow's placement and clock tree, then `openroad`); the budget counts from the edge at `clk_i`, and the 3.1 to 3.6 ns of the clock tree go against it on both sides; the home has not been routed |
-| small max-slew and max-capacitance violations can be left after routing | none after global routing of the whole L1D as it stands, 2 max-slew and 1 max-capacitance at macro pins of `bb_snoop_ctrl` laid out alone after routing (0.06 ns and 0.001 pF over); `make pnr` fails on any after routing |
+| small max-slew and max-capacitance violations are left after routing | 5 max-slew (up to 0.63 ns over) and 1 max-capacitance (0.01 pF over) on the routed whole L1D, 2 max-slew and 1 max-capacitance at macro pins of `bb_snoop_ctrl` laid out alone (0.06 ns and 0.001 pF over); `make pnr` fails on any after routing |
 | the router's DRC count is not a sign-off check | the router skips some LEF58 enclosure rules (DRT-0349), and no KLayout DRC or LVS is run |
 | a home link drop without a reset of the L1D is not handled | the interface specification requires the reset, and the proofs assume it |
 | the MSHR file proof is bounded | to 24 cycles, because PDR did not converge within five minutes |
