@@ -653,7 +653,7 @@ The rules for a reset of one L1D while the home keeps running, and the port budg
      - sign-off fails late
      - Each control output is ANDed at the top with ``rst_out_no`` of the synchronizer, an ordinary path from an input to an output that every step of the flow times and repairs. The flops stay on the synchronized reset.
      - ``make pnr`` (reset-path slack of the L1D)
-     - +3.95 ns after global routing
+     - +3.96 ns on the routed whole L1D
    * - Q3
      - The port budget gives the whole cycle to the two blocks of a link, so a wire between them, clock skew or the output clamp of a powered-off L1D makes the partner miss setup or hold.
      - sign-off passes a real failure

@@ -45,7 +45,7 @@ Running the flow
 
 ``make synth`` and ``make pnr`` run the flow in ``build/syn`` with ``SYN_CORES`` threads (3 unless you set it). On a machine of your own, give the flow every core, for example ``make pnr SYN_CORES=8``. ``SYN_TOP=<unit>`` lays out one unit alone with the same configuration and SDC, for example ``make pnr SYN_TOP=bb_lsu``. Each port of a unit then gets the SDC's input and output delays, as a port of the block does.
 
-You can stop the flow after global routing and read its congestion report before you start the detailed routing, which takes hours on the whole block. Call the flow's own ``grt`` target with the arguments that ``syn/synth.mk`` passes to it, then run ``make pnr``, which goes on from the last finished step.
+You can stop the flow after global routing and read its congestion report before you start the detailed routing, which took 55 minutes on the whole block with 6 threads. Call the flow's own ``grt`` target with the arguments that ``syn/synth.mk`` passes to it, then run ``make pnr``, which goes on from the last finished step.
 
 Floorplan of the block
 ----------------------
@@ -248,12 +248,24 @@ Units laid out alone
      - 0.267 / 3.561
      - 0.227 / 0.119
      - failed on the max-slew and max-capacitance violations
+   * - ``bb_lsu``
+     - 15,976 / 19,110
+     - 0 each
+     - 0.158 / 3.086
+     - 0.242 / 0.067
+     - passed
+   * - ``bb_mshr_file``
+     - 40,587 / 41,327
+     - 0 each
+     - −0.462 / 2.944
+     - 0.110 / 0.152
+     - failed on the setup slack of the slow corner
 
 The two max-slew violations of ``bb_snoop_ctrl`` are on address pin ``A_ADDR[1]`` of two duplicate-tag macros, which one buffer drives (0.66 and 0.65 ns against the macro's 0.60 ns). After global routing the estimate was 0.47 ns, inside the repair's target, and the routed wire came out with about 40% more capacitance. The max-capacitance violation is on the read data pin ``A_DOUT[13]`` of tag 2 (0.065 pF against 0.064 pF), which drives one buffer about 320 µm away and which the repair cannot resize. The hold slack of ``bb_victim_buffer`` at the fast corner is that of an output driven straight from a flop, which the extracted clock reaches 0.22 ns earlier than the estimate of global routing did.
 
-The runs used ``SYN_CORES=1`` and took 12 to 37 minutes each, on the RTL of commit 86c542c, except ``bb_fabric_port``, whose RTL is unchanged since the layout with the same figures on commit 9bb2919. Every reset-path figure of a unit reads n/a, as described above. The worst hold slack of ``bb_fabric_port`` is that of an output, which the minimum output delay of −0.5 ns makes the repair meet with delay cells.
+The runs of the first four units used ``SYN_CORES=1`` and took 12 to 37 minutes each, and those of ``bb_lsu`` and ``bb_mshr_file`` used ``SYN_CORES=4``. They ran on the RTL of commit 86c542c, whose units later commits leave unchanged. The RTL of ``bb_fabric_port`` is also unchanged since commit 9bb2919, whose layout gave the same figures. Every reset-path figure of a unit reads n/a, as described above. The worst hold slack of ``bb_fabric_port`` is that of an output, which the minimum output delay of −0.5 ns makes the repair meet with delay cells.
 
-Not run with the current port budget: ``bb_lsu``, ``bb_mshr_file`` and ``bb_arrays`` alone, which did not finish or did not meet the SDC alone before, and the routing of the home.
+The worst setup path of ``bb_mshr_file`` runs from the DAT input to the data pins of the fill buffer. In the block the DAT input of the L1D reaches the fill buffer through the fabric port without a register, so this path is one of the block too. Not run with the current port budget: ``bb_arrays`` alone, which did not meet the SDC alone before, and the routing of the home.
 
 Results of the whole block
 --------------------------

@@ -135,7 +135,7 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | whole block, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.961 / +4.584 ns setup, +0.581 / +0.235 ns hold (slow / fast corner), on the extracted parasitics | `make pnr` |
 | whole block, global routing overflow | none | none | `make pnr`, global routing step |
 | whole block, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | 0 router DRC violations and 0 unrouted nets; 5 max-slew and 1 max-capacitance violations | `make pnr` |
-| units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_fabric_port`, `bb_power_ctrl` and `bb_victim_buffer` pass, `bb_snoop_ctrl` fails on 2 max-slew and 1 max-capacitance violations at macro pins with every slack positive; not run again: `bb_lsu` and `bb_mshr_file`, which never finished detailed routing alone, and `bb_arrays`, which misses the SDC alone | `make pnr SYN_TOP=<unit>` |
+| units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_fabric_port`, `bb_power_ctrl`, `bb_victim_buffer` and `bb_lsu` pass, `bb_snoop_ctrl` fails on 2 max-slew and 1 max-capacitance violations at macro pins with every slack positive, `bb_mshr_file` routes without a violation but misses setup by 0.462 ns at the slow corner (DAT input to the fill buffer); not run again: `bb_arrays`, which misses the SDC alone | `make pnr SYN_TOP=<unit>` |
 
 ### Home node
 
