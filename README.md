@@ -172,6 +172,7 @@ The issues of the L1D are explained in `doc/release.rst`.
 | the port budget leaves nothing between the blocks | each link's cycle is split between its two ends with nothing left over (8.75 ns for the L1D and 3.75 ns for the home on a link from the L1D, 3.75 ns and 8.75 ns on a link from the home), so the wires between the L1D and the home, clock skew between them and the output clamp of a powered-off L1D must be timed at the top level |
 | the APB requester must be reset with the L1D | an access still open when `rst_ni` falls is never answered, as the interface specification (Reset) says; an integrator whose APB bridge also serves other cores cannot follow that rule |
 | the home's link ports miss the current port budget after its clock tree | the worst cache-port or I/O-port input misses its 8.75 ns input delay by 2.56 ns, and 552 of its 729 output bits miss, every one a link output, by up to 1.82 ns against the 3.75 ns that the L1D allows (`make synth SYN_TOP=bb_home`, the flow's placement and clock tree, then `openroad`); the budget counts from the edge at `clk_i`, and the 3.1 to 3.6 ns of the clock tree go against it on both sides; the home has not been routed |
+| `bb_mshr_file` laid out alone misses setup | −0.462 ns at the slow corner, from the DAT input to the data pins of the fill buffer, a path that the block has too (`make pnr SYN_TOP=bb_mshr_file`) |
 | small max-slew and max-capacitance violations are left after routing | 5 max-slew (up to 0.63 ns over) and 1 max-capacitance (0.01 pF over) on the routed whole L1D, 2 max-slew and 1 max-capacitance at macro pins of `bb_snoop_ctrl` laid out alone (0.06 ns and 0.001 pF over); `make pnr` fails on any after routing |
 | the router's DRC count is not a sign-off check | the router skips some LEF58 enclosure rules (DRT-0349), and no KLayout DRC or LVS is run |
 | a home link drop without a reset of the L1D is not handled | the interface specification requires the reset, and the proofs assume it |
