@@ -593,7 +593,7 @@ The rules for power-down ready, the DetachAck, DAT that arrives before its reque
    * - R5
      - A writeback line is freed in the cycle between the release of a cache's reset and its link-up, and the credit pulse for it would be counted on top of the initial credits.
      - unclear specification
-     - The home sends no credit pulse while a port's link-up input is low, and the specification now says so. The credits of that line are part of the initial credits.
+     - The Endpoint reset section of the home interface specification gives the cycles in which the home sends no credit pulse on a port whose link-up input is low. The credits of that line are part of the initial credits.
      - the cache agents' check that no credit returns while the link-up is low, in every home test
      - passes
    * - R6

@@ -261,7 +261,7 @@ Endpoint reset
 
 A link-up input that falls while the home runs means that the device at that port is being reset. That device must assert its reset synchronously to ``clk_i`` (see the *Bushbaby-L1D interface specification*, Reset). The home's sign-off times every input of a cache port or the I/O port (link-up, valids, flits and credit returns) with the input delay given at the top of this page, which is the clock period less the 3.75 ns output delay of the partner. A fall of these inputs at such a reset is therefore taken as an ordinary change within the cycle.
 
-When the link-up falls, the home resets its own end of the port: its ingress queues are emptied, its credit counters are zero, an incomplete WriteBackDirty is dropped, the port's requests that wait in the request table are dropped, and its open grants are released. A WriteBackDirty that has entered the eviction queue (its EvictAck is sent in that cycle) is kept and written. One that has not yet entered it is dropped with its data, even when its last flit has arrived, and its line stays recorded to the cache, so the line counts as lost if the cache owned it. No flit is taken on that port while its link-up input is low, and none is sent from the cycle after it falls. The home sends no credit pulse on the port while its link-up input is low. When the link-up rises again, the home returns its initial credits as at the first link-up, less the 8 data credits of a writeback line that the home still holds, and returns those when the line is written. The home's own link-up output stays high throughout.
+When the link-up falls, the home resets its own end of the port: its ingress queues are emptied, its credit counters are zero, an incomplete WriteBackDirty is dropped, the port's requests that wait in the request table are dropped, and its open grants are released. A WriteBackDirty that has entered the eviction queue (its EvictAck is sent in that cycle) is kept and written. One that has not yet entered it is dropped with its data, even when its last flit has arrived, and its line stays recorded to the cache, so the line counts as lost if the cache owned it. No flit is taken on that port while its link-up input is low, and no flit or credit pulse is sent from the cycle after it falls. When the link-up rises again, the home returns its initial credits as at the first link-up, less the 8 data credits of a writeback line that the home still holds, and returns those when the line is written. The home's own link-up output stays high throughout.
 
 From the cycle its link-up input falls, the cache counts as detached, and the lines it held as lost, until it is attached again. The home handles those lines as follows.
 

@@ -250,7 +250,7 @@ Field       Bits   Meaning
 
 A Fill is 8 flits. Their beats may come in any order and may interleave with flits of other transactions. Every flit of one Fill carries the same ``state``. A Fill is an error fill when any of its flits has ``err`` set, and the cache ignores the data of a flit with ``err``. The flits that arrive before the first one with ``err`` carry good data. A merged load whose dword arrives in such a flit responds with that dword, or with ``err`` when the failing flit arrives before its response has left, and both are correct. UpgradeGrant, EvictAck, AtomicData, DetachAck and AttachAck are one flit each.
 
-A transaction waits for DAT from the cycle after its REQ flit until its last DAT flit.
+A transaction waits for DAT until its last DAT flit: a ReadShared, ReadUnique, Upgrade or AtomicUncached from the cycle after its REQ flit, an EvictClean, Attach or Detach from the cycle of its REQ flit, and a WriteBackDirty from the cycle of its last data flit.
 
 ACK
 ~~~
