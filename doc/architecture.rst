@@ -203,7 +203,7 @@ Stages
      - tag read of all four ways, or the tag write of an install (one way), the duplicate tag write of an install, the prediction lookup of the set, and for a load with a unique utag match the read of that bank
      - pick the op, compare the utag of a core load
    * - S1
-     - tag macro output, state and PLRU of the set, and for a phased load the read of the hit way
+     - tag macro output, state and PLRU of the set, and the read of the hit way for a load with two or more utag matches that hits, unless the store buffer answers it in full
      - compare the tags, check the MSHR, victim buffer and store buffer CAMs and the LR reservation, and decide
    * - S2
      - state, utag and PLRU writes, the bank write of a store, victim buffer allocation
@@ -225,7 +225,7 @@ A core op, a replay-queue op or a store drain op to line L is decided in S1 as f
    * - a core load that partly overlaps a store buffer entry
      - wait until the entry has drained
    * - a core load that a store buffer entry covers
-     - respond from the store buffer
+     - respond from the store buffer (from S1, or from S2 with two or more utag matches)
    * - an MSHR holds L, it can take a merge, the op is a load or store
      - merge into that MSHR as its next slot
    * - an MSHR holds L otherwise
@@ -264,7 +264,7 @@ Core ready
 * the block is in reset, or the power controller closes the port (``pwr_lsu_port_close_i``)
 * the replay queue will hold an op
 * a snoop is announced, or S0 is claimed by a snoop op or an MSHR op
-* the load now in S0 will read its bank in S1 (a phased read)
+* the load now in S0 has two or more utag matches, so that it reads its bank in S1 (a phased read) unless the store buffer answers it in full
 * a snoop burst runs
 * an atomic or FENCE is in progress
 * the late answer register of the MSHR file holds an answer (``mshr_lsu_rsp_pending_i``), so that the answer reaches the response register within three cycles
@@ -325,7 +325,8 @@ utag matches in S0    Result
 ===================== =============================================================
 exactly one           that bank is read in S0, the response is in cycle N+2
 none                  the load misses for certain and no bank is read
-two or more           no bank is read in S0, the hit way is read from S1 (N+3)
+two or more           no bank is read in S0, the response is in cycle N+3, and the hit way
+                      is read from S1 unless the store buffer answers the load in full
 ===================== =============================================================
 
 A valid line always matches its own utag, so a unique match on a load that hits is always the right way. A unique match on a load that misses is a false match and costs one bank enable.

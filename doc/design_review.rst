@@ -401,7 +401,7 @@ The home node's documents were reviewed by a reviewer who had no part in the des
    * - 8
      - A memory error on a later beat of a Fill that streams from memory leaves the earlier flits sent without ``err``, so the Fill cannot carry one error flag on every flit.
      - data corruption with a memory that reports errors late
-     - A Fill is an error fill when any of its flits has ``err``. A Fill sent from the line buffer carries the error of every beat. A streamed Fill sends every flit from the second cycle after a failed beat with ``err`` and zero data, a second delta takes the requester out of the snoop filter again, and the cache installs nothing and answers what still waits with ``err``.
+     - A Fill is an error fill when any of its flits has ``err``. Its flits carry ``err`` as the Memory port section of the home interface specification gives, a second delta takes the requester out of the snoop filter again, and the cache installs nothing and answers what still waits with ``err``.
      - ``read_error_beat`` (error on beat 0 of a streamed Fill, on beat 5 of a streamed Fill, on beat 0 of a Fill from the line buffer), ``read_error_late_buffered`` (error on beat 5 of a Fill from the line buffer, which the first version of the fix missed), ``read_error_late_streamed``, ``sys_read_error_late``, and ``fill_error_partial`` of the L1D
      - passes
    * - 9

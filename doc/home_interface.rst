@@ -144,7 +144,7 @@ The memory port is an AXI4 manager with a 40-bit address, 64-bit data and 4-bit 
 * A read of a line is not issued while a write of that line is queued, in progress or waiting for its B response, and a second write of a line follows the first in order. Writes of one line therefore reach memory in decision order, and a read sees the last decided write.
 * Memory is read only when the snoop filter says that memory is current, or once the owner has answered without data. It is never read speculatively.
 
-An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill, an error ReadData, an error AtomicData or an error Comp. ReadData, AtomicData and Comp leave only after their burst has ended, so every flit of them carries ``err`` with zero data. A Fill whose first flit leaves after the error has been seen also carries ``err`` on every flit. A Fill that streams from memory can start before its burst has ended. From the second cycle after a failed R beat arrives, every flit of that Fill that leaves carries ``err`` with zero data, the flit of the failed beat included. A flit that leaves before then carries the data of an OKAY beat. The cache then treats the whole Fill as an error fill (see the *Bushbaby-L1D interface specification*, DAT).
+An R beat with SLVERR or DECERR fails the read and sets ERROR.MEM_READ. The requester then gets an error answer: an error Fill, an error ReadData, an error AtomicData or an error Comp. ReadData, AtomicData and Comp leave only after their burst has ended, so every flit of them carries ``err`` with zero data. A Fill can start before its burst has ended, and its flits can wait at the cache port. The flit of the first failed beat and every flit of that Fill that leaves after it carry ``err`` with zero data. A flit that leaves before it carries either the data of an OKAY beat or ``err`` with zero data. The cache then treats the whole Fill as an error fill (see the *Bushbaby-L1D interface specification*, DAT).
 
 No copy is recorded for the requester. If the grant was already recorded in the snoop filter when the first flit of the Fill left, the home removes the requester again. The open grant holds the line until the ACK, so no other request sees that record. The ACK of an error Fill is still awaited, and nothing is written to memory for a failed AtomicUncached or WriteUnique. A B response with SLVERR or DECERR sets ERROR.MEM_WRITE, and the written data is lost.
 

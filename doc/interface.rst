@@ -103,7 +103,7 @@ FENCE        0, sent once every older access has been performed
 Latency
 ~~~~~~~
 
-A load accepted in cycle N that hits responds in cycle N+2 when its way prediction is correct and in N+3 when the cache has to read the hit way after the tag compare. This holds for every accepted load that hits, because ready is lowered ahead of every cycle in which a hit could not meet it, with one exception. A load accepted in the cycle after an access to the same line that has to wait (for example a load behind a miss whose MSHR can take no more merges, or a load that partly overlaps a store buffer entry) keeps its order behind that access and can respond later. A load that misses responds after its fill, at the earliest in the cycle after the DAT flit that carries its dword.
+A load accepted in cycle N that hits responds in cycle N+2 when its way prediction is correct and in N+3 when it is not. This holds for every accepted load that hits, because ready is lowered ahead of every cycle in which a hit could not meet it, with one exception. A load accepted in the cycle after an access to the same line that has to wait (for example a load behind a miss whose MSHR can take no more merges, or a load that partly overlaps a store buffer entry) keeps its order behind that access and can respond later. A load that misses responds after its fill, at the earliest in the cycle after the DAT flit that carries its dword.
 
 Ordering
 ~~~~~~~~

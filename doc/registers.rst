@@ -164,7 +164,7 @@ Index  Offset  Name                 Counts
 1      0x104   STORE                Stores accepted from the core, without SC and AMOs
 2      0x108   LOAD_HIT             Load hits
 3      0x10C   MISS                 Accesses that take an MSHR, an Upgrade of an S or O line included
-4      0x110   PHASED_LOAD          Loads that read the data bank after the tag compare
+4      0x110   PHASED_LOAD          Loads that read the data bank after the tag compare. A load that the store buffer answers in full is not counted
 5      0x114   LOAD_BANK_READ       Data-bank read enables caused by loads
 6      0x118   SNOOP                Snoops received
 7      0x11C   SNOOP_FILTERED       Missing snoops answered from the duplicate tags alone

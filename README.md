@@ -33,7 +33,7 @@ This is release 1.0 of the block, with later repairs of its power-down ready, of
 ### Features of the L1D
 
 - 32 KiB, 4 ways, 128 sets, 64-byte lines; four 1024 x 64 data banks, four tag macros and four duplicate tag macros (IHP SRAM macros behind wrappers).
-- Three-stage access pipeline with way prediction: a load that hits responds in 2 cycles with a correct prediction and in 3 with a phased read.
+- Three-stage access pipeline with way prediction: a load that hits responds in 2 cycles with a correct prediction and in 3 on a mispredict.
 - 8-entry coalescing store buffer with load forwarding, RVWMO ordering, FENCE.
 - A-extension AMOs executed in the cache on lines in M or E, LR/SC with a reservation and a held fill acknowledgement for forward progress.
 - 8 MSHRs with 4 merged secondary accesses each, hit-under-miss and miss-under-miss, in-order replay, Upgrade after a Shared fill with merged stores.
