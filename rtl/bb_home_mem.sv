@@ -75,6 +75,8 @@ module bb_home_mem
   slot_mask_t                                 read_wanted;
   line_addr_t        [             SLOTS-1:0] read_line;
   slot_mask_t                                 read_blocked;
+  slot_mask_t                                 blocked_pending;
+  slot_mask_t                                 blocked_new;
   slot_mask_t                                 read_ok;
   slot_id_t                                   read_pick;
   slot_id_t                                   read_rr_q;
@@ -166,6 +168,22 @@ module bb_home_mem
   assign home_mem_r_ready_o = axi_ready_q;
   assign home_mem_b_ready_o = axi_ready_q;
 
+  // Find a write or an eviction of a line that is still outstanding
+  function automatic logic line_blocked(line_addr_t line);
+    logic blocked;
+    blocked = 1'b0;
+    for (int unsigned entry = 0; entry < WRITE_QUEUE_DEPTH; entry++) begin
+      blocked |= write_valid_q[entry] && (write_q[entry].line == line);
+    end
+    for (int unsigned entry = 0; entry < WRITES_OUTSTANDING; entry++) begin
+      blocked |= wait_valid_q[entry] && (wait_line_q[entry] == line);
+    end
+    for (int unsigned entry = 0; entry < EVQ_ENTRIES; entry++) begin
+      blocked |= evict_pending_valid_i[entry] && (evict_pending_line_i[entry] == line);
+    end
+    return blocked;
+  endfunction
+
   // Read candidates, a new pulse bypassing the pending flops
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -175,19 +193,13 @@ module bb_home_mem
   end
 
   // Hold back a read while a write or an eviction of its line is outstanding
+  // Check the pending line and the new line apart and pick the result late, so the new line from
+  // the engine reaches the compares without the mux in front of them.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      read_blocked[slot] = 1'b0;
-      for (int unsigned entry = 0; entry < WRITE_QUEUE_DEPTH; entry++) begin
-        read_blocked[slot] |= write_valid_q[entry] && (write_q[entry].line == read_line[slot]);
-      end
-      for (int unsigned entry = 0; entry < WRITES_OUTSTANDING; entry++) begin
-        read_blocked[slot] |= wait_valid_q[entry] && (wait_line_q[entry] == read_line[slot]);
-      end
-      for (int unsigned entry = 0; entry < EVQ_ENTRIES; entry++) begin
-        read_blocked[slot] |= evict_pending_valid_i[entry]
-            && (evict_pending_line_i[entry] == read_line[slot]);
-      end
+      blocked_pending[slot] = line_blocked(read_line_q[slot]);
+      blocked_new[slot]     = line_blocked(eng_mem_read_line_i[slot]);
+      read_blocked[slot]    = read_pending_q[slot] ? blocked_pending[slot] : blocked_new[slot];
     end
   end
 
