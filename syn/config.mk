@@ -59,6 +59,7 @@ FLOORPLAN_bb_fabric_port   = 0 0 340 340      20 20 320 320
 FLOORPLAN_bb_power_ctrl    = 0 0 440 440      20 20 420 420
 FLOORPLAN_bb_store_buffer  = 0 0 600 600      20 20 580 580
 FLOORPLAN_bb_home          = 0 0 3800 3800    20 20 3780 3780
+FLOORPLAN_bb_home_dir      = 0 0 1560 1780    20 20 1540 1760
 FLOORPLAN_bb_reset_sync    = 0 0 140 140      20 20 120 120
 
 # Floorplan
@@ -101,6 +102,17 @@ export PLACE_DENSITY       = 0.35
 export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:*
 endif
 
+# Floorplan of the snoop filter laid out alone
+# The macros sit in four rows that face each other in pairs across two channels, so the pins go on
+# the left and right edges beside the channels. The macro placer stacked them pin edge to back and
+# global routing could not reach the walled pins.
+ifeq ($(SYN_TOP),bb_home_dir)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place_dir.tcl
+export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:* \
+                             -exclude left:0-270 -exclude left:650-1130 -exclude left:1510-1780 \
+                             -exclude right:0-270 -exclude right:650-1130 -exclude right:1510-1780
+endif
+
 # Fill with filler cells alone, because the decap cells break rule M1.b of the IHP deck.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2 sg13g2_fill_4 sg13g2_fill_8
 
@@ -115,7 +127,14 @@ export CAP_MARGIN  = 20
 export CTS_CLUSTER_SIZE = 8
 
 # Timing repair
-# Hold is repaired to 0.2 ns above zero because the repair runs on estimated parasitics, which
-# differ from the routed ones most on the short paths that decide hold.
+# Hold is repaired to 0.3 ns above zero because the repair runs on estimated parasitics. On the
+# extracted wires the clock reaches the flops up to 0.22 ns sooner, which an output driven straight
+# from a flop loses against its minimum output delay. The I/O port takes 0.2 ns, because nearly
+# every one of its flops is fed from an input, and at 0.3 ns its hold repair needs more buffers
+# than the repair may insert.
+ifeq ($(SYN_TOP),bb_home_io_port)
 export HOLD_SLACK_MARGIN  = 0.2
+else
+export HOLD_SLACK_MARGIN  = 0.3
+endif
 export TNS_END_PERCENT    = 100

@@ -8,16 +8,20 @@ SYN_CORES  ?= 2
 SYN_CHECK   = tclsh $(SYN_DIR)/check_reports.tcl
 SYN_PROGRESS := ^(Running|Elapsed time)|ERROR
 
-# Blocks of make synth, and the units of both blocks that make pnr lays out one by one
-# Both blocks are past 40,000 cells, so each unit that a block top instantiates is laid out alone.
-# The four cache ports of the home are one module, laid out once.
+# Blocks of make synth, and the designs that make pnr lays out
+# The L1D is laid out whole, so its top logic and its reset paths to the outputs are timed. The home
+# is laid out unit by unit, because its top holds nothing but the units and their wiring, and the
+# four cache ports are one module, laid out once.
 SYN_BLOCKS := bb_l1d bb_home
-PNR_UNITS  := bb_mshr_file bb_home_table bb_home_engine bb_lsu bb_arrays bb_home_mem bb_home_dir \
-              bb_victim_buffer bb_home_evict bb_home_cache_port bb_home_io_port bb_home_regs \
-              bb_snoop_ctrl bb_power_ctrl bb_fabric_port bb_reset_sync
-PNR_JOBS   ?= $(shell echo $$(( $(JOBS) / $(SYN_CORES) > 1 ? $(JOBS) / $(SYN_CORES) : 1 )))
+HOME_UNITS := bb_home_engine bb_home_table bb_home_dir bb_home_mem bb_home_evict bb_home_regs \
+              bb_home_cache_port bb_home_io_port
+PNR_DESIGNS := bb_l1d $(HOME_UNITS)
 
-# Without SYN_TOP, make synth takes every block and make pnr every unit
+# Threads of make pnr: half the jobs for the L1D, the other half for the home units, one each
+PNR_L1D_CORES ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+PNR_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) - $(PNR_L1D_CORES) > 1 ? $(JOBS) - $(PNR_L1D_CORES) : 1 )))
+
+# Without SYN_TOP, make synth takes both blocks and make pnr every design above
 ifeq ($(origin SYN_TOP),undefined)
 SYN_ALL := 1
 endif
@@ -45,12 +49,12 @@ SYN_SUMMARY = failures=0; for design in $(2); do \
 # Netlist for make gates, by default the one from make synth
 GATES_NETLIST ?=
 
-.PHONY: syn-env synth pnr gates $(SYN_BLOCKS:%=synth-each-%) $(PNR_UNITS:%=pnr-each-%)
+.PHONY: syn-env synth pnr gates pnr-l1d pnr-home $(SYN_BLOCKS:%=synth-each-%) $(PNR_DESIGNS:%=pnr-each-%)
 
 $(SYN_BLOCKS:%=synth-each-%): synth-each-%:
 	@$(call SYN_EACH,synth)
 
-$(PNR_UNITS:%=pnr-each-%): pnr-each-%:
+$(PNR_DESIGNS:%=pnr-each-%): pnr-each-%:
 	@$(call SYN_EACH,pnr)
 
 # Export the flow's own folders for the report reader
@@ -71,11 +75,18 @@ synth:
 	@$(MAKE) --no-print-directory -k -j2 $(SYN_BLOCKS:%=synth-each-%) || true
 	@$(call SYN_SUMMARY,synth,$(SYN_BLOCKS))
 
-# Lay out every unit, PNR_JOBS at a time
+# Lay out the L1D and the home units side by side
 pnr:
-	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(SYN_CORES) threads each, logs in $(SYN_WORK)"
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_UNITS:%=pnr-each-%) || true
-	@$(call SYN_SUMMARY,pnr,$(PNR_UNITS))
+	@echo "pnr: bb_l1d with $(PNR_L1D_CORES) threads, beside $(words $(HOME_UNITS)) home units," \
+	  "$(PNR_UNIT_JOBS) at a time with one thread each, logs in $(SYN_WORK)"
+	@$(MAKE) --no-print-directory -k -j2 pnr-l1d pnr-home || true
+	@$(call SYN_SUMMARY,pnr,$(PNR_DESIGNS))
+
+pnr-l1d:
+	@$(MAKE) --no-print-directory pnr-each-bb_l1d SYN_CORES=$(PNR_L1D_CORES)
+
+pnr-home:
+	@$(MAKE) --no-print-directory -k -j$(PNR_UNIT_JOBS) $(HOME_UNITS:%=pnr-each-%) SYN_CORES=1
 
 else
 
