@@ -32,11 +32,10 @@ module bb_home_ack_wait
     output logic                     released_o
 );
 
-  localparam int unsigned RANK_W = SLOT_W + 1;
-
   typedef logic [ACK_WAITS-1:0] wait_mask_t;
-  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [SLOTS-1:0] rank_t;
   typedef logic [ACK_WAIT_W:0] wait_count_t;
+  typedef logic [SLOT_W:0] slot_count_t;
 
   wait_mask_t                  valid_q;
   wait_mask_t                  valid_d;
@@ -44,10 +43,14 @@ module bb_home_ack_wait
   line_addr_t  [ACK_WAITS-1:0] line_q;
   wait_mask_t                  acked;
   wait_mask_t                  reset_release;
+  wait_mask_t                  released;
   wait_mask_t                  alloc;
   slot_id_t    [ACK_WAITS-1:0] alloc_slot;
   rank_t       [    SLOTS-1:0] slot_rank;
   rank_t       [ACK_WAITS-1:0] free_rank;
+  wait_count_t                 free_count;
+  wait_count_t                 release_count;
+  slot_count_t                 alloc_count;
   wait_count_t                 free_count_d;
   logic                        ready_q;
 
@@ -67,22 +70,26 @@ module bb_home_ack_wait
   end
 
   // Give the n-th finishing slot the n-th free entry
+  // The ranks are one-hot, so a slot and an entry match by an AND, and a free entry past the
+  // SLOTS-th has no rank.
   always_comb begin
     rank_t rank;
-    rank = '0;
+    rank = rank_t'(1);
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      slot_rank[s] = rank;
-      rank = rank + rank_t'(alloc_valid_i[s]);
+      slot_rank[s] = alloc_valid_i[s] ? rank : '0;
+      if (alloc_valid_i[s]) begin
+        rank = rank << 1;
+      end
     end
   end
 
   always_comb begin
     rank_t rank;
-    rank = '0;
+    rank = rank_t'(1);
     for (int unsigned k = 0; k < ACK_WAITS; k++) begin
-      free_rank[k] = rank;
-      if (!valid_q[k] && rank != rank_t'(SLOTS)) begin
-        rank = rank + rank_t'(1);
+      free_rank[k] = valid_q[k] ? '0 : rank;
+      if (!valid_q[k]) begin
+        rank = rank << 1;
       end
     end
   end
@@ -92,8 +99,7 @@ module bb_home_ack_wait
       alloc[k] = 1'b0;
       alloc_slot[k] = '0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (!valid_q[k] && free_rank[k] != rank_t'(SLOTS) && alloc_valid_i[s] &&
-            slot_rank[s] == free_rank[k]) begin
+        if ((slot_rank[s] & free_rank[k]) != '0) begin
           alloc[k] = 1'b1;
           alloc_slot[k] = slot_id_t'(s);
         end
@@ -102,7 +108,8 @@ module bb_home_ack_wait
   end
 
   // Entries
-  assign valid_d = (valid_q & ~acked & ~reset_release) | alloc;
+  assign released = valid_q & (acked | reset_release);
+  assign valid_d = (valid_q & ~released) | alloc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,10 +129,22 @@ module bb_home_ack_wait
   end
 
   // Ready while every slot could finish with an ACK wait in the next cycle
+  // Count the entries free in the next cycle from this cycle's free entries, releases and
+  // requests, because the allocation itself settles late.
   always_comb begin
-    free_count_d = '0;
+    free_count = '0;
+    release_count = '0;
+    alloc_count = '0;
     for (int unsigned k = 0; k < ACK_WAITS; k++) begin
-      free_count_d = free_count_d + wait_count_t'(!valid_d[k]);
+      free_count = free_count + wait_count_t'(!valid_q[k]);
+      release_count = release_count + wait_count_t'(released[k]);
+    end
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      alloc_count = alloc_count + slot_count_t'(alloc_valid_i[s]);
+    end
+    free_count_d = free_count + release_count - wait_count_t'(alloc_count);
+    if (wait_count_t'(alloc_count) > free_count) begin
+      free_count_d = release_count;
     end
   end
 
@@ -151,6 +170,6 @@ module bb_home_ack_wait
     end
   end
 
-  assign released_o = (valid_q & ~valid_d) != '0;
+  assign released_o = released != '0;
 
 endmodule

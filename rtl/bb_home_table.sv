@@ -59,12 +59,19 @@ module bb_home_table
     {BACK_INVAL_ENTRIES{1'b0}}, {BACK_INVAL_BASE{1'b1}}
   };
   localparam int unsigned CACHE_TXN_W = $clog2(CACHE_TXNS);
-  localparam int unsigned LOCK_QUERIES = 2;
-  localparam int unsigned QUERY_OLD = 0;
-  localparam int unsigned QUERY_NEW = 1;
+  localparam int unsigned GROUPS = PORTS + 1;
+  localparam int unsigned STAGES = 2;
+
+  // Lock queries: the first candidate of every group, that of the I/O group again with its writes,
+  // the candidate after the last pick with and without the writes, and the head of every port
+  localparam int unsigned QUERY_IO_WRITE = GROUPS;
+  localparam int unsigned QUERY_NEAR = GROUPS + 1;
+  localparam int unsigned QUERY_HEAD = QUERY_NEAR + STAGES;
+  localparam int unsigned LOCK_QUERIES = QUERY_HEAD + PORTS;
 
   typedef logic [TABLE_ENTRIES-1:0] entry_mask_t;
   typedef logic [PORTS-1:0] port_mask_t;
+  typedef logic [GROUPS-1:0] group_mask_t;
   typedef logic [CREDIT_W-1:0] credit_count_t;
   typedef logic [SLOT_W:0] slot_count_t;
   typedef logic [BACK_INVAL_ENTRIES-1:0] back_inval_mask_t;
@@ -112,21 +119,65 @@ module bb_home_table
     return kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE, KIND_UPGRADE};
   endfunction
 
-  // Rotate priority to the entry after the last pick
-  function automatic table_id_t pick_entry(entry_mask_t request, table_id_t last);
-    entry_mask_t after;
-    table_id_t   pick;
-    after = request & ~((entry_mask_t'(2) << last) - entry_mask_t'(1));
+  function automatic entry_mask_t group_entries(port_id_t group);
+    entry_mask_t mask;
+    for (int e = 0; e < TABLE_ENTRIES; e++) begin
+      mask[e] = port_of(table_id_t'(e)) == group;
+    end
+    return mask;
+  endfunction
+
+  // Keep the lowest set bit, with a prefix OR of logarithmic depth
+  function automatic entry_mask_t lowest_entry(entry_mask_t mask);
+    entry_mask_t below;
+    below = mask << 1;
+    for (int shift = 1; shift < TABLE_ENTRIES; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return mask & ~below;
+  endfunction
+
+  function automatic table_id_t entry_index(entry_mask_t mask);
+    table_id_t entry;
+    entry = '0;
+    for (int e = 0; e < TABLE_ENTRIES; e++) begin
+      if (mask[e]) begin
+        entry = entry | table_id_t'(e);
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic line_addr_t select_line(entry_mask_t select,
+                                             line_addr_t [TABLE_ENTRIES-1:0] line);
+    line_addr_t  selected;
+    entry_mask_t column;
+    for (int b = 0; b < LINE_ADDR_W; b++) begin
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
+        column[e] = line[e][b];
+      end
+      selected[b] = (column & select) != '0;
+    end
+    return selected;
+  endfunction
+
+  function automatic req_hdr_t select_hdr(entry_mask_t select, req_hdr_t [TABLE_ENTRIES-1:0] hdr);
+    req_hdr_t selected;
+    selected = '0;
+    for (int e = 0; e < TABLE_ENTRIES; e++) begin
+      selected = selected | (hdr[e] & {$bits(req_hdr_t){select[e]}});
+    end
+    return selected;
+  endfunction
+
+  // Rotate priority to the port after the last pick
+  function automatic port_mask_t pick_port_mask(port_mask_t request, port_id_t last);
+    port_mask_t after;
+    after = request & ~((port_mask_t'(2) << last) - port_mask_t'(1));
     if (after == '0) begin
       after = request;
     end
-    pick = '0;
-    for (int e = TABLE_ENTRIES - 1; e >= 0; e--) begin
-      if (after[e]) begin
-        pick = table_id_t'(e);
-      end
-    end
-    return pick;
+    return after & ~(after - port_mask_t'(1));
   endfunction
 
   function automatic port_id_t pick_port(port_mask_t request, port_id_t last);
@@ -172,14 +223,19 @@ module bb_home_table
 
   // Entering header
   port_mask_t                           enter_request;
+  port_mask_t                           enter_select;
   port_id_t                             enter_last_q;
   logic                                 enter_valid;
   port_id_t                             enter_port;
   logic                                 enter_bypass;
   table_id_t                            enter_entry;
+  table_id_t        [        PORTS-1:0] head_entry;
   line_addr_t       [        PORTS-1:0] head_line;
   req_kind_e        [        PORTS-1:0] head_kind;
-  line_addr_t                           enter_line;
+  entry_mask_t      [        PORTS-1:0] head_same_line;
+  port_mask_t                           head_ready;
+  port_mask_t                           head_locked;
+  port_mask_t                           head_victim;
   req_kind_e                            enter_kind;
   entry_mask_t                          enter_same_line;
   logic                                 enter_ready;
@@ -193,6 +249,7 @@ module bb_home_table
   entry_mask_t      [TABLE_ENTRIES-1:0] dep_d;
   req_kind_e        [TABLE_ENTRIES-1:0] kind_q;
   paddr_t           [TABLE_ENTRIES-1:0] addr_q;
+  line_addr_t       [TABLE_ENTRIES-1:0] entry_line;
   operand_t         [CACHE_ENTRIES-1:0] operand_q;
   entry_mask_t                          entry_reset;
   entry_mask_t                          entry_done;
@@ -229,9 +286,28 @@ module bb_home_table
   table_id_t                            back_inval_entry;
   entry_mask_t                          create_mask;
 
-  // Candidates and admission
-  entry_mask_t                          candidate;
-  entry_mask_t                          eligible;
+  // Candidates, picked within each group and then across the groups
+  entry_mask_t                          entry_ready;
+  entry_mask_t                          io_write;
+  entry_mask_t      [       STAGES-1:0] ready_stage;
+  entry_mask_t      [       STAGES-1:0] eligible_stage;
+  port_id_t                             last_group;
+  entry_mask_t                          near_mask;
+  entry_mask_t      [       STAGES-1:0] near_first;
+  logic             [       STAGES-1:0] near_locked;
+  entry_mask_t      [GROUPS-1:0][STAGES-1:0] group_first;
+  logic             [GROUPS-1:0][STAGES-1:0] group_eligible;
+  logic             [GROUPS-1:0][STAGES-1:0] group_ready;
+  logic             [GROUPS-1:0][STAGES-1:0] group_near;
+  logic             [GROUPS-1:0][STAGES-1:0] group_locked;
+  group_mask_t                          group_enable;
+  group_mask_t                          group_later;
+  group_mask_t                          group_any;
+  group_mask_t                          group_after;
+  group_mask_t                          group_select;
+  logic                                 near_found;
+  logic                                 candidate_any;
+  entry_mask_t                          old_pick_mask;
   table_id_t                            old_pick;
   table_id_t                            old_last_q;
   logic                                 old_any;
@@ -242,6 +318,8 @@ module bb_home_table
   logic                                 admit_old;
   logic                                 admit_new;
   table_id_t                            admit_entry;
+  entry_mask_t                          admit_select;
+  req_hdr_t         [TABLE_ENTRIES-1:0] entry_hdr;
   port_id_t                             admit_port;
   req_hdr_t                             admit_hdr;
   slot_id_t                             admit_slot;
@@ -252,9 +330,10 @@ module bb_home_table
   logic                                 lock_set_new;
   logic                                 lock_release;
   logic             [  EVQ_ENTRIES-1:0] evict_valid_q;
-  logic             [ LOCK_QUERIES-1:0] evict_hit;
   line_addr_t       [ LOCK_QUERIES-1:0] query_line;
+  logic             [ LOCK_QUERIES-1:0] evict_hit;
   logic             [ LOCK_QUERIES-1:0] wait_hit;
+  logic             [ LOCK_QUERIES-1:0] query_locked;
   logic                                 wait_released;
 
   // Slots
@@ -321,9 +400,8 @@ module bb_home_table
 
     assign fifo_any[p] = count_q != '0;
     assign fifo_head[p] = txn_q[head_q];
-    assign fifo_pop[p] = enter_valid && enter_port == port_id_t'(p) && fifo_any[p];
-    assign fifo_push[p] = arrive_ok[p] && !(enter_valid && enter_port == port_id_t'(p) &&
-                                            !fifo_any[p]);
+    assign fifo_pop[p] = enter_select[p] && fifo_any[p];
+    assign fifo_push[p] = arrive_ok[p] && !(enter_select[p] && !fifo_any[p]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -351,38 +429,69 @@ module bb_home_table
       end
     end
 
-    // Line and kind of the header that would enter from this port
+    // Entry, line and kind of the header that would enter from this port
     always_comb begin
-      head_line[p] = addr_line(port_hdr[p].addr);
-      head_kind[p] = port_hdr[p].kind;
+      head_entry[p] = port_entry[p];
+      head_line[p]  = addr_line(port_hdr[p].addr);
+      head_kind[p]  = port_hdr[p].kind;
       if (fifo_any[p]) begin
-        head_line[p] = addr_line(addr_q[entry_of(port_id_t'(p), fifo_head[p])]);
-        head_kind[p] = kind_q[entry_of(port_id_t'(p), fifo_head[p])];
+        head_entry[p] = entry_of(port_id_t'(p), fifo_head[p]);
+        head_line[p]  = entry_line[head_entry[p]];
+        head_kind[p]  = kind_q[head_entry[p]];
       end
     end
+  end
+
+  // Compare the head of every port with the entries, the victim line and the locks
+  // Every port is compared before the pick, because the header of a port with an empty FIFO
+  // arrives late in the cycle and is still admitted in it.
+  // An entry that finishes this cycle still blocks the new header for one cycle, because the
+  // ACK wait it may open is visible to the lock check only from the next cycle.
+  for (genvar p = 0; p < PORTS; p++) begin : g_head
+    for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_same_line
+      assign head_same_line[p][e] = valid_q[e] && entry_line[e] == head_line[p];
+    end
+
+    assign head_victim[p] = head_line[p] == victim_line_q;
+    assign query_line[QUERY_HEAD+p] = head_line[p];
+    assign head_locked[p] = query_locked[QUERY_HEAD+p];
+    assign head_ready[p] = head_same_line[p] == '0 &&
+        (head_kind[p] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) &&
+        (!(head_kind[p] inside {KIND_READ_ONCE, KIND_WRITE_UNIQUE}) || io_room);
   end
 
   // Pick the port whose header enters its entry this cycle
   assign enter_request = (fifo_any | arrive_ok) & ~port_reset;
   assign enter_valid = enter_request != '0;
-  assign enter_port = pick_port(enter_request, enter_last_q);
-  assign enter_bypass = !fifo_any[enter_port];
-  assign enter_entry = entry_of(
-      enter_port, enter_bypass ? port_hdr[enter_port].txn : fifo_head[enter_port]
-  );
-  assign enter_line = head_line[enter_port];
-  assign enter_kind = head_kind[enter_port];
+  assign enter_select = pick_port_mask(enter_request, enter_last_q);
 
-  // Record the older entries of the same line
-  // An entry that finishes this cycle still blocks the new header for one cycle, because the
-  // ACK wait it may open is visible to the lock check only from the next cycle.
-  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_same_line
-    assign enter_same_line[e] = valid_q[e] && addr_line(addr_q[e]) == enter_line;
+  always_comb begin
+    enter_port = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (enter_select[p]) begin
+        enter_port = enter_port | port_id_t'(p);
+      end
+    end
   end
 
-  assign enter_ready = enter_same_line == '0 &&
-      (enter_kind != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) &&
-      (!(enter_kind inside {KIND_READ_ONCE, KIND_WRITE_UNIQUE}) || io_room);
+  assign enter_bypass = (enter_select & ~fifo_any) != '0;
+
+  // Take the results of the picked port
+  always_comb begin
+    enter_entry = '0;
+    enter_kind = KIND_READ_SHARED;
+    enter_same_line = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (enter_select[p]) begin
+        enter_entry = enter_entry | head_entry[p];
+        enter_kind = head_kind[p];
+        enter_same_line = enter_same_line | head_same_line[p];
+      end
+    end
+  end
+
+  assign enter_ready = (enter_select & head_ready) != '0;
+  assign enter_locked = (enter_select & head_locked) != '0;
 
   // Keep slots for the caches
   // The I/O port holds at most IO_SLOTS slots, because an I/O slot can wait without bound for
@@ -396,10 +505,82 @@ module bb_home_table
 
   assign io_room = io_slots < slot_count_t'(IO_SLOTS);
 
-  // Locks held by queued evictions
-  assign query_line[QUERY_OLD] = addr_line(addr_q[old_pick]);
-  assign query_line[QUERY_NEW] = enter_line;
+  // Lines of the entries
+  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_line
+    assign entry_line[e] = addr_line(addr_q[e]);
+  end
 
+  // Candidates: no older entry of the line, not in a slot, not known to be locked
+  // The port resets and the I/O staging buffer are applied only after the pick within each group,
+  // so the flops alone decide a group's first candidate and its lock check.
+  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_candidate
+    localparam port_id_t PORT = port_of(table_id_t'(e));
+
+    if (PORT == HOME_PORT) begin : g_home
+      assign entry_ready[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0;
+      assign io_write[e]    = 1'b0;
+      assign entry_reset[e] = 1'b0;
+    end else if (PORT == IO_PORT) begin : g_io
+      assign entry_ready[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && io_room;
+      assign io_write[e]    = kind_q[e] == KIND_WRITE_UNIQUE;
+      assign entry_reset[e] = port_reset[PORT];
+    end else begin : g_cache
+      assign entry_ready[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !full_hold[e];
+      assign io_write[e]    = 1'b0;
+      assign entry_reset[e] = port_reset[PORT];
+    end
+  end
+
+  // Index the candidates by the state of the I/O staging buffer, empty first
+  assign ready_stage[0] = entry_ready & ~io_write;
+  assign ready_stage[1] = entry_ready;
+  assign eligible_stage[0] = ready_stage[0] & ~lock_seen_q;
+  assign eligible_stage[1] = ready_stage[1] & ~lock_seen_q;
+
+  // Mark the entries after the last pick within its own group
+  assign last_group = port_of(old_last_q);
+
+  assign near_mask[0] = 1'b0;
+
+  for (genvar e = 1; e < TABLE_ENTRIES; e++) begin : g_near
+    assign near_mask[e] = table_id_t'(e) > old_last_q && port_of(table_id_t'(e)) == last_group;
+  end
+
+  // Find the first candidate of each group and of the entries after the last pick
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam entry_mask_t GROUP = group_entries(port_id_t'(g));
+
+    for (genvar i = 0; i < STAGES; i++) begin : g_stage
+      if (g == IO_PORT || i == 0) begin : g_pick
+        assign group_first[g][i] = lowest_entry(eligible_stage[i] & GROUP);
+        assign group_eligible[g][i] = (eligible_stage[i] & GROUP) != '0;
+        assign group_ready[g][i] = (ready_stage[i] & GROUP) != '0;
+        assign group_near[g][i] = (eligible_stage[i] & GROUP & near_mask) != '0;
+      end else begin : g_same
+        assign group_first[g][i] = group_first[g][0];
+        assign group_eligible[g][i] = group_eligible[g][0];
+        assign group_ready[g][i] = group_ready[g][0];
+        assign group_near[g][i] = group_near[g][0];
+      end
+    end
+
+    assign query_line[g] = select_line(group_first[g][0], entry_line);
+    assign group_locked[g][0] = query_locked[g];
+    if (g == IO_PORT) begin : g_io
+      assign query_line[QUERY_IO_WRITE] = select_line(group_first[g][1], entry_line);
+      assign group_locked[g][1] = query_locked[QUERY_IO_WRITE];
+    end else begin : g_other
+      assign group_locked[g][1] = query_locked[g];
+    end
+  end
+
+  for (genvar i = 0; i < STAGES; i++) begin : g_near_first
+    assign near_first[i] = lowest_entry(eligible_stage[i] & near_mask);
+    assign query_line[QUERY_NEAR+i] = select_line(near_first[i], entry_line);
+    assign near_locked[i] = query_locked[QUERY_NEAR+i];
+  end
+
+  // Check the candidate lines against the queued evictions and the ACK waits
   always_comb begin
     for (int unsigned i = 0; i < LOCK_QUERIES; i++) begin
       evict_hit[i] = 1'b0;
@@ -411,30 +592,46 @@ module bb_home_table
     end
   end
 
-  assign old_locked   = evict_hit[QUERY_OLD] || wait_hit[QUERY_OLD];
-  assign enter_locked = evict_hit[QUERY_NEW] || wait_hit[QUERY_NEW];
+  assign query_locked = evict_hit | wait_hit;
 
-  // Candidates: no older entry of the line, not in a slot, not known to be locked
-  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_candidate
-    localparam port_id_t PORT = port_of(table_id_t'(e));
+  // Rotate priority to the entry after the last pick
+  // The entries after it in its own group go first, then the groups above, then every group
+  // from the lowest again.
+  assign group_enable = {1'b1, ~port_reset};
 
-    if (PORT == HOME_PORT) begin : g_home
-      assign candidate[e]   = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0;
-      assign entry_reset[e] = 1'b0;
-    end else if (PORT == IO_PORT) begin : g_io
-      assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !port_reset[PORT] &&
-          (kind_q[e] != KIND_WRITE_UNIQUE || io_tbl_stage_valid_i) && io_room;
-      assign entry_reset[e] = port_reset[PORT];
-    end else begin : g_cache
-      assign candidate[e] = valid_q[e] && !in_slot_q[e] && dep_q[e] == '0 && !full_hold[e] &&
-          !port_reset[PORT];
-      assign entry_reset[e] = port_reset[PORT];
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_any[g] = group_enable[g] && group_eligible[g][io_tbl_stage_valid_i];
+      group_after[g] = port_id_t'(g) > last_group;
+    end
+    near_found = 1'b0;
+    candidate_any = 1'b0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      near_found = near_found || (group_enable[g] && group_near[g][io_tbl_stage_valid_i]);
+      candidate_any = candidate_any || (group_enable[g] && group_ready[g][io_tbl_stage_valid_i]);
     end
   end
 
-  assign eligible = candidate & ~lock_seen_q;
-  assign old_any = eligible != '0;
-  assign old_pick = pick_entry(eligible, old_last_q);
+  assign group_later = group_any & group_after;
+
+  always_comb begin
+    group_select = group_later != '0 ? group_later : group_any;
+    group_select = near_found ? '0 : group_select & ~(group_select - group_mask_t'(1));
+  end
+
+  always_comb begin
+    old_pick_mask = near_found ? near_first[io_tbl_stage_valid_i] : '0;
+    old_locked = near_found && near_locked[io_tbl_stage_valid_i];
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (group_select[g]) begin
+        old_pick_mask = old_pick_mask | group_first[g][io_tbl_stage_valid_i];
+        old_locked = old_locked || group_locked[g][io_tbl_stage_valid_i];
+      end
+    end
+  end
+
+  assign old_any = near_found || group_any != '0;
+  assign old_pick = entry_index(old_pick_mask);
 
   // Admit one request: an older candidate first, else the header entering now
   assign can_admit = dir_tbl_init_done_i && dir_tbl_lookup_ready_i && busy_q != '1;
@@ -445,25 +642,31 @@ module bb_home_table
   assign lock_set_new = enter_valid && enter_locked;
   assign admit_slot = lowest_slot(~busy_q);
   assign admit_entry = old_any ? old_pick : enter_entry;
+  assign admit_select = old_any ? old_pick_mask : enter_mask;
+  assign admit_mask = admit ? admit_select : '0;
   assign admit_port = port_of(admit_entry);
 
+  // Header of every entry, with the operand of the cache entries
+  for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_entry_hdr
+    localparam int unsigned TXN = e >= BACK_INVAL_BASE ? e - BACK_INVAL_BASE :
+        e >= CACHE_ENTRIES ? e - CACHE_ENTRIES : e % CACHE_TXNS;
+
+    assign entry_hdr[e].kind = kind_q[e];
+    assign entry_hdr[e].txn  = txn_id_t'(TXN);
+    assign entry_hdr[e].addr = addr_q[e];
+    if (e < CACHE_ENTRIES) begin : g_cache
+      assign entry_hdr[e].amo_fn = operand_q[e].amo_fn;
+      assign entry_hdr[e].strb   = operand_q[e].strb;
+      assign entry_hdr[e].data   = operand_q[e].data;
+    end else begin : g_other
+      assign entry_hdr[e].amo_fn = AMO_SWAP;
+      assign entry_hdr[e].strb   = '0;
+      assign entry_hdr[e].data   = '0;
+    end
+  end
+
   always_comb begin
-    admit_hdr.kind = kind_q[admit_entry];
-    admit_hdr.addr = addr_q[admit_entry];
-    admit_hdr.txn  = io_txn_t'(admit_entry[CACHE_TXN_W-1:0]);
-    if (admit_entry >= table_id_t'(BACK_INVAL_BASE)) begin
-      admit_hdr.txn = io_txn_t'(admit_entry - table_id_t'(BACK_INVAL_BASE));
-    end else if (admit_entry >= table_id_t'(CACHE_ENTRIES)) begin
-      admit_hdr.txn = io_txn_t'(admit_entry - table_id_t'(CACHE_ENTRIES));
-    end
-    admit_hdr.amo_fn = AMO_SWAP;
-    admit_hdr.strb   = '0;
-    admit_hdr.data   = '0;
-    if (admit_entry < table_id_t'(CACHE_ENTRIES)) begin
-      admit_hdr.amo_fn = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].amo_fn;
-      admit_hdr.strb   = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].strb;
-      admit_hdr.data   = operand_q[admit_entry[CACHE_TXN_W+CACHE_W-1:0]].data;
-    end
+    admit_hdr = select_hdr(admit_select, entry_hdr);
     if (!old_any && enter_bypass) begin
       admit_hdr = port_hdr[enter_port];
       if (enter_port == IO_PORT) begin
@@ -579,10 +782,10 @@ module bb_home_table
 
   // Compare the victim line with every entry and the entering header
   for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_victim
-    assign victim_same_line[e] = valid_q[e] && addr_line(addr_q[e]) == victim_line_q;
+    assign victim_same_line[e] = valid_q[e] && entry_line[e] == victim_line_q;
   end
 
-  assign victim_enter = enter_valid && enter_line == victim_line_q;
+  assign victim_enter = (enter_select & head_victim) != '0;
 
   // Split the victim line's entries into those in a slot and those parked
   // A back-invalidation waits only for the first kind, and the parked ones wait behind it, so the
@@ -595,7 +798,7 @@ module bb_home_table
   always_comb begin
     for (int unsigned b = 0; b < BACK_INVAL_ENTRIES; b++) begin
       back_inval_line[b] = back_inval_valid[b] && !entry_free[BACK_INVAL_BASE+b] &&
-          addr_line(addr_q[BACK_INVAL_BASE+b]) == full_line_q;
+          entry_line[BACK_INVAL_BASE+b] == full_line_q;
     end
   end
 
@@ -642,10 +845,10 @@ module bb_home_table
   // Entry state
   always_comb begin
     enter_mask = '0;
-    admit_mask = '0;
     push_mask = '0;
-    enter_mask[enter_entry] = enter_valid;
-    admit_mask[admit_entry] = admit;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      enter_mask[head_entry[p]] = enter_select[p];
+    end
     for (int unsigned p = 0; p < PORTS; p++) begin
       if (fifo_push[p]) begin
         push_mask[port_entry[p]] = 1'b1;
@@ -702,12 +905,11 @@ module bb_home_table
       evict_valid_q <= '0;
     end else begin
       evict_valid_q <= evict_pending_valid_i;
-      if (lock_release || (candidate != '0 && eligible == '0)) begin
+      if (lock_release || (candidate_any && !old_any)) begin
         lock_seen_q <= '0;
       end else begin
         lock_seen_q <= (lock_seen_q & ~entry_free) |
-            (lock_set_old ? entry_mask_t'(1) << old_pick : '0) |
-            (lock_set_new ? entry_mask_t'(1) << enter_entry : '0);
+            (lock_set_old ? old_pick_mask : '0) | (lock_set_new ? enter_mask : '0);
       end
     end
   end
@@ -751,8 +953,11 @@ module bb_home_table
     end
   end
 
+  // Fill the next free slot in every cycle, admitted or not
+  // A free slot's fields are never read, and leaving admit out of the enable keeps it off the
+  // several hundred slot flops.
   always_ff @(posedge clk_i) begin
-    if (admit) begin
+    if (!busy_q[admit_slot]) begin
       slot_entry_q[admit_slot] <= admit_entry;
       slot_port_q[admit_slot]  <= admit_port;
       slot_line_q[admit_slot]  <= addr_line(admit_hdr.addr);
@@ -803,7 +1008,7 @@ module bb_home_table
       end else if (port_reset[p]) begin
         credit_q[p] <= '0;
       end else begin
-        credit_q[p] <= credit_q[p] + credit_count_t'(enter_valid && enter_port == port_id_t'(p)) +
+        credit_q[p] <= credit_q[p] + credit_count_t'(enter_select[p]) +
             credit_count_t'(arrive_error[p]) - credit_count_t'(credit_q[p] != '0);
       end
     end
