@@ -90,6 +90,20 @@ module bb_home_engine
     return pool & (~pool + slot_mask_t'(1));
   endfunction
 
+  // First and second request in the round-robin order of pick_round_robin, found side by side
+  function automatic slot_mask_t [1:0] pick_first_two(slot_mask_t request, slot_id_t start);
+    slot_mask_t [1:0] pick;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_mask_t ahead;
+      for (int unsigned t = 0; t < SLOTS; t++) begin
+        ahead[t] = request[t] && ((slot_id_t'(t) - start) < (slot_id_t'(s) - start));
+      end
+      pick[0][s] = request[s] && (ahead == '0);
+      pick[1][s] = request[s] && (ahead != '0) && ((ahead & (ahead - 1'b1)) == '0);
+    end
+    return pick;
+  endfunction
+
   function automatic slot_id_t encode_slot(slot_mask_t onehot);
     slot_id_t index;
     index = '0;
@@ -118,11 +132,12 @@ module bb_home_engine
   strb_t            [          SLOTS-1:0]             slot_amo_strb;
   data_t            [          SLOTS-1:0]             slot_amo_old;
   data_t            [          SLOTS-1:0]             slot_amo_operand;
-  slot_mask_t                                         slot_dat_req;
+  logic             [          SLOTS-1:0][       1:0] slot_dat_ask;
+  slot_mask_t                                         slot_dat_fail;
   dat_flit_t        [          SLOTS-1:0]             slot_dat;
   slot_mask_t                                         slot_dat_started;
-  slot_mask_t                                         slot_fwd_valid;
-  dat_flit_t        [          SLOTS-1:0]             slot_fwd;
+  logic             [          SLOTS-1:0][       1:0] slot_fwd_ask;
+  slot_mask_t                                         slot_fwd_fail_hold;
   slot_mask_t                                         slot_io_req;
   io_rsp_flit_t     [          SLOTS-1:0]             slot_io_rsp;
   slot_mask_t                                         slot_cache_to_cache;
@@ -156,6 +171,11 @@ module bb_home_engine
   slot_mask_t       [         CACHES-1:0]             snoop_pick;
   logic             [         CACHES-1:0]             seq_enq_valid;
   slot_id_t         [         CACHES-1:0]             seq_enq_slot;
+  line_addr_t       [         CACHES-1:0]             seq_enq_line;
+  snp_msg_e         [         CACHES-1:0]             seq_enq_msg;
+  slot_mask_t                                         slot_snp_invalid;
+  line_addr_t                                         lookup_line;
+  snp_msg_e                                           lookup_msg;
   logic             [         CACHES-1:0]             seq_rsp_valid;
   slot_id_t         [         CACHES-1:0]             seq_rsp_slot;
   srsp_flit_t       [         CACHES-1:0]             seq_rsp;
@@ -163,13 +183,15 @@ module bb_home_engine
   logic             [         CACHES-1:0]             seq_protocol_error;
 
   // Answer schedulers
+  logic                                               ack_room;
+  slot_mask_t                                         slot_dat_req;
   slot_id_t         [         CACHES-1:0]             dat_start_q;
   slot_mask_t       [         CACHES-1:0]             dat_pick;
   logic             [         CACHES-1:0]             dat_older;
   logic             [         CACHES-1:0]             dat_fwd;
   logic             [         CACHES-1:0]             dat_take;
   slot_id_t                                           fwd_slot;
-  cache_id_t                                          fwd_cache;
+  dat_flit_t                                          fwd_flit;
   slot_id_t                                           io_start_q;
   logic                                               io_lock_q;
   slot_id_t                                           io_lock_slot_q;
@@ -190,8 +212,14 @@ module bb_home_engine
 
   // Atomic ALU
   slot_mask_t                                         amo_pick;
-  slot_id_t                                           amo_slot;
+  amo_fn_e                                            amo_fn;
+  strb_t                                              amo_strb;
+  data_t                                              amo_old;
+  data_t                                              amo_operand;
   data_t                                              amo_new;
+
+  // Memory write data
+  logic             [          SLOTS-1:0][DWORDS-1:0] wdata_select;
 
   // Victim of a full set
   line_addr_t                                         victim_q;
@@ -280,19 +308,19 @@ module bb_home_engine
         .amo_operand_o       (slot_amo_operand[s]),
         .amo_grant_i         (slot_amo_grant[s]),
         .amo_new_i           (amo_new),
-        .dat_req_o           (slot_dat_req[s]),
+        .dat_ask_o           (slot_dat_ask[s]),
+        .dat_fail_o          (slot_dat_fail[s]),
         .dat_o               (slot_dat[s]),
         .dat_started_o       (slot_dat_started[s]),
         .dat_grant_i         (slot_dat_grant[s]),
         .dat_drop_i          (slot_dat_drop[s]),
-        .fwd_valid_o         (slot_fwd_valid[s]),
-        .fwd_o               (slot_fwd[s]),
+        .fwd_ask_o           (slot_fwd_ask[s]),
+        .fwd_fail_hold_o     (slot_fwd_fail_hold[s]),
         .fwd_taken_i         (slot_fwd_taken[s]),
         .io_req_o            (slot_io_req[s]),
         .io_rsp_o            (slot_io_rsp[s]),
         .io_grant_i          (slot_io_grant[s]),
         .io_drop_i           (slot_io_drop[s]),
-        .tbl_ack_wait_ready_i(tbl_eng_ack_wait_ready_i),
         .done_o              (eng_tbl_slot_done_o[s]),
         .ack_o               (eng_tbl_slot_ack_o[s]),
         .cache_to_cache_o    (slot_cache_to_cache[s]),
@@ -307,22 +335,65 @@ module bb_home_engine
     assign eng_mem_read_line_o[s] = slot_line[s];
   end
 
+  // Line and kind of the snoops of this cycle's lookup
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_snp_invalid[s] = slot_snp_msg[s] == SNP_INVALID;
+    end
+    lookup_line = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (slot_lookup[s]) begin
+        lookup_line = lookup_line | slot_line[s];
+      end
+    end
+    lookup_msg = (dir_eng_lookup_i.lost || ((slot_lookup & slot_snp_invalid) != '0)) ? SNP_INVALID :
+                                                                                      SNP_SHARED;
+  end
+
   // Snoop enqueues, one per sequencer and cycle
   // The slot of this cycle's lookup goes first, so its snoops leave in the lookup cycle. Other
-  // slots keep asking until they are taken, lowest slot first.
+  // slots keep asking until they are taken, lowest slot first. The two lowest waiting slots and
+  // their lines are found from flops, and the lookup only chooses between them late.
   always_comb begin
     slot_snp_taken = '0;
     for (int unsigned c = 0; c < CACHES; c++) begin
-      slot_mask_t waiting;
-      lookup_snoop[c]  = 1'b0;
-      seq_enq_valid[c] = 1'b0;
+      slot_mask_t waiting_first;
+      slot_mask_t waiting_second;
+      slot_mask_t waiting_pick;
+      line_addr_t first_line;
+      line_addr_t second_line;
+      snp_msg_e   first_msg;
+      snp_msg_e   second_msg;
+      slot_mask_t pending;
+      lookup_snoop[c] = 1'b0;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        lookup_snoop[c]  = lookup_snoop[c] || (slot_lookup[s] && slot_snp_req[s][c]);
-        seq_enq_valid[c] = seq_enq_valid[c] || slot_snp_req[s][c];
-        waiting[s]       = slot_snp_req[s][c] && !slot_lookup[s];
+        lookup_snoop[c] = lookup_snoop[c] || (slot_lookup[s] && slot_snp_req[s][c]);
+        pending[s]      = slot_snoop_pending[s][c];
       end
-      snoop_pick[c]   = lookup_snoop[c] ? slot_lookup : (waiting & (~waiting + slot_mask_t'(1)));
-      seq_enq_slot[c] = lookup_snoop[c] ? dir_eng_lookup_i.slot : encode_slot(snoop_pick[c]);
+      waiting_first  = pending & (~pending + slot_mask_t'(1));
+      waiting_second = (pending & ~waiting_first) & (~(pending & ~waiting_first) + slot_mask_t'(1));
+      first_line     = '0;
+      second_line    = '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (waiting_first[s]) begin
+          first_line = first_line | slot_line[s];
+        end
+        if (waiting_second[s]) begin
+          second_line = second_line | slot_line[s];
+        end
+      end
+      first_msg  = ((waiting_first & slot_snp_invalid) != '0) ? SNP_INVALID : SNP_SHARED;
+      second_msg = ((waiting_second & slot_snp_invalid) != '0) ? SNP_INVALID : SNP_SHARED;
+
+      // Pass over the lookup slot, which asks only through its lookup
+      waiting_pick     = ((waiting_first & slot_lookup) != '0) ? waiting_second : waiting_first;
+      snoop_pick[c]    = lookup_snoop[c] ? slot_lookup : waiting_pick;
+      seq_enq_valid[c] = lookup_snoop[c] || (pending != '0);
+      seq_enq_slot[c]  = lookup_snoop[c] ? dir_eng_lookup_i.slot : encode_slot(snoop_pick[c]);
+      seq_enq_line[c]  = lookup_snoop[c] ? lookup_line :
+                         ((waiting_first & slot_lookup) != '0) ? second_line : first_line;
+      seq_enq_msg[c]   = lookup_snoop[c] ? lookup_msg :
+                         ((waiting_first & slot_lookup) != '0) ? second_msg : first_msg;
       for (int unsigned s = 0; s < SLOTS; s++) begin
         slot_snp_taken[s][c] = snoop_pick[c][s];
       end
@@ -339,6 +410,8 @@ module bb_home_engine
         .lost_i          (evict_eng_lost_i[c]),
         .enq_valid_i     (seq_enq_valid[c]),
         .enq_slot_i      (seq_enq_slot[c]),
+        .enq_line_i      (seq_enq_line[c]),
+        .enq_msg_i       (seq_enq_msg[c]),
         .slot_line_i     (slot_line),
         .slot_msg_i      (slot_snp_msg),
         .snp_valid_o     (eng_cport_snp_valid_o[c]),
@@ -355,9 +428,27 @@ module bb_home_engine
     );
   end
 
-  // Forward an R beat to its Fill when the slot allows it
-  assign fwd_slot  = mem_eng_rdata_i.slot;
-  assign fwd_cache = slot_cache[fwd_slot];
+  // Apply the room in the ACK-wait table and a failing R beat to the asks of the slots
+  assign ack_room = tbl_eng_ack_wait_ready_i;
+  assign fwd_slot = mem_eng_rdata_i.slot;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_dat_req[s] = slot_dat_ask[s][ack_room] &&
+                        !(slot_rdata_valid[s] && mem_eng_rdata_i.err && slot_dat_fail[s]);
+    end
+  end
+
+  // Fill flit of the R beat, with txn, state and err of its slot's buffered answer
+  always_comb begin
+    fwd_flit       = '0;
+    fwd_flit.msg   = DAT_FILL;
+    fwd_flit.txn   = slot_dat[fwd_slot].txn;
+    fwd_flit.beat  = mem_eng_rdata_i.beat;
+    fwd_flit.state = slot_dat[fwd_slot].state;
+    fwd_flit.err   = slot_dat[fwd_slot].err || mem_eng_rdata_i.err;
+    fwd_flit.data  = fwd_flit.err ? '0 : mem_eng_rdata_i.data;
+  end
 
   // DAT schedulers: buffered beats of a started Fill, then the R beat, then round robin
   // A beat that lost its cycle to an EvictAck waits in the line buffer. It goes ahead of the R
@@ -365,39 +456,75 @@ module bb_home_engine
   // reset drops its answers, so the slots drain without ready. Answers are dropped until the
   // scrub after the reset has ended, because the transaction IDs they carry belong to the cache
   // from before its reset.
-  always_comb begin
-    slot_dat_grant = '0;
-    slot_dat_drop  = '0;
-    slot_fwd_taken = '0;
-    for (int unsigned c = 0; c < CACHES; c++) begin
-      slot_mask_t request;
-      slot_mask_t started;
-      logic       fwd_here;
-      fwd_here = slot_fwd_valid[fwd_slot] && (fwd_cache == cache_id_t'(c));
+  // The arbitration runs on flops for both cases of the ACK-wait room. It finds the winner and
+  // the runner-up, because the R beat can only take its own slot out, and the late inputs then
+  // choose among them.
+  for (genvar c = 0; c < CACHES; c++) begin : g_dat
+    slot_mask_t             mine;
+    slot_mask_t [1:0]       request_first;
+    slot_mask_t [1:0]       request_second;
+    slot_mask_t [1:0]       started_first;
+    slot_mask_t [1:0]       started_second;
+    slot_mask_t [1:0]       fail_first;
+    slot_mask_t [1:0][1:0]  leave_first;
+    slot_mask_t [1:0][1:0]  fwd_ok;
+    slot_mask_t [1:0]       pick;
+    logic       [1:0]       older;
+    logic       [1:0]       request_any;
+    logic                   fwd_here;
+    dat_flit_t              picked;
+
+    // Arbitrate from flops, and mark the slots that the R beat can take out
+    always_comb begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        request[s] = slot_dat_req[s] && (slot_cache[s] == cache_id_t'(c));
-        started[s] = request[s] && slot_dat_started[s] &&
-                     !(fwd_here && (slot_id_t'(s) == fwd_slot));
+        mine[s] = slot_cache[s] == cache_id_t'(c);
       end
-      dat_older[c] = started != '0;
-      dat_fwd[c]   = fwd_here && cport_eng_dat_ready_i[c] && !cache_gone[c] && !dat_older[c];
-      dat_pick[c]  = pick_round_robin(dat_older[c] ? started : request, dat_start_q[c]);
-      dat_take[c]  = !dat_fwd[c] && (request != '0) && (cport_eng_dat_ready_i[c] || cache_gone[c]);
-      if (dat_take[c]) begin
-        if (cache_gone[c]) begin
-          slot_dat_drop = slot_dat_drop | dat_pick[c];
-        end else begin
-          slot_dat_grant = slot_dat_grant | dat_pick[c];
+      for (int unsigned room = 0; room < 2; room++) begin
+        slot_mask_t request;
+        slot_mask_t forward;
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          request[s] = slot_dat_ask[s][room] && mine[s];
+          forward[s] = slot_fwd_ask[s][room];
         end
-      end
-      if (dat_fwd[c]) begin
-        slot_fwd_taken[fwd_slot] = 1'b1;
+        {request_second[room], request_first[room]} = pick_first_two(request, dat_start_q[c]);
+        {started_second[room], started_first[room]} =
+            pick_first_two(request & slot_dat_started, dat_start_q[c]);
+        fail_first[room]     = request_first[room] & slot_dat_fail;
+        leave_first[room][0] = started_first[room] & forward;
+        leave_first[room][1] = started_first[room] &
+                               (slot_dat_fail | (forward & ~slot_fwd_fail_hold));
+        fwd_ok[room][0]      = forward & mine;
+        fwd_ok[room][1]      = forward & ~slot_fwd_fail_hold & mine;
       end
     end
-  end
 
-  for (genvar c = 0; c < CACHES; c++) begin : g_dat
-    dat_flit_t picked;
+    // Take the R beat's slot out where it fails or forwards
+    always_comb begin
+      for (int unsigned room = 0; room < 2; room++) begin
+        logic request_out;
+        logic started_out;
+        request_out = mem_eng_rdata_valid_i && mem_eng_rdata_i.err && fail_first[room][fwd_slot];
+        started_out = mem_eng_rdata_valid_i &&
+                      leave_first[room][mem_eng_rdata_i.err][fwd_slot];
+        request_any[room] = (request_first[room] != '0) &&
+                            !(request_out && (request_second[room] == '0));
+        older[room] = (started_first[room] != '0) &&
+                      !(started_out && (started_second[room] == '0));
+        if (older[room]) begin
+          pick[room] = started_out ? started_second[room] : started_first[room];
+        end else begin
+          pick[room] = request_out ? request_second[room] : request_first[room];
+        end
+      end
+    end
+
+    // Choose with the room and the ready of this cycle
+    assign fwd_here     = mem_eng_rdata_valid_i && fwd_ok[ack_room][mem_eng_rdata_i.err][fwd_slot];
+    assign dat_pick[c]  = pick[ack_room];
+    assign dat_older[c] = older[ack_room];
+    assign dat_fwd[c]   = fwd_here && cport_eng_dat_ready_i[c] && !cache_gone[c] && !dat_older[c];
+    assign dat_take[c]  = !dat_fwd[c] && request_any[ack_room] &&
+                          (cport_eng_dat_ready_i[c] || cache_gone[c]);
 
     always_comb begin
       picked = '0;
@@ -409,7 +536,7 @@ module bb_home_engine
     end
 
     assign eng_cport_dat_valid_o[c] = dat_fwd[c] || (dat_take[c] && !cache_gone[c]);
-    assign eng_cport_dat_o[c] = dat_fwd[c] ? slot_fwd[fwd_slot] : picked;
+    assign eng_cport_dat_o[c] = dat_fwd[c] ? fwd_flit : picked;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -419,6 +546,22 @@ module bb_home_engine
       end
     end
   end
+
+  always_comb begin
+    slot_dat_grant = '0;
+    slot_dat_drop  = '0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      if (dat_take[c]) begin
+        if (cache_gone[c]) begin
+          slot_dat_drop = slot_dat_drop | dat_pick[c];
+        end else begin
+          slot_dat_grant = slot_dat_grant | dat_pick[c];
+        end
+      end
+    end
+  end
+
+  assign slot_fwd_taken = (dat_fwd != '0) ? slot_rdata_valid : '0;
 
   // IORSP scheduler
   // A ReadData keeps the channel until its last beat, so its flits stay together.
@@ -478,7 +621,18 @@ module bb_home_engine
 
   assign eng_mem_write_valid_o = write_valid_q;
   assign eng_mem_write_o = write_q;
-  assign eng_mem_wdata_o = slot_line_data[mem_eng_wdata_slot_i][mem_eng_wdata_beat_i];
+
+  // Read the W beat with one select per slot and beat, so no select bit fans out to every buffer
+  always_comb begin
+    eng_mem_wdata_o = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      for (int unsigned b = 0; b < DWORDS; b++) begin
+        wdata_select[s][b] = (mem_eng_wdata_slot_i == slot_id_t'(s)) &&
+                             (mem_eng_wdata_beat_i == dword_t'(b));
+        eng_mem_wdata_o = eng_mem_wdata_o | ({DATA_W{wdata_select[s][b]}} & slot_line_data[s][b]);
+      end
+    end
+  end
 
   // Directory delta push, registered
   assign delta_pick = dir_eng_delta_ready_i ? pick_round_robin(slot_delta_req, delta_start_q) : '0;
@@ -504,14 +658,30 @@ module bb_home_engine
 
   // Atomic ALU shared by the slots, lowest slot first
   assign amo_pick = slot_amo_req & (~slot_amo_req + slot_mask_t'(1));
-  assign amo_slot = encode_slot(amo_pick);
   assign slot_amo_grant = amo_pick;
 
+  always_comb begin
+    logic [$bits(amo_fn_e)-1:0] fn;
+    fn          = '0;
+    amo_strb    = '0;
+    amo_old     = '0;
+    amo_operand = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (amo_pick[s]) begin
+        fn          = fn | slot_amo_fn[s];
+        amo_strb    = amo_strb | slot_amo_strb[s];
+        amo_old     = amo_old | slot_amo_old[s];
+        amo_operand = amo_operand | slot_amo_operand[s];
+      end
+    end
+    amo_fn = amo_fn_e'(fn);
+  end
+
   bb_amo_alu u_amo_alu (
-      .amo_fn_i (slot_amo_fn[amo_slot]),
-      .strb_i   (slot_amo_strb[amo_slot]),
-      .old_i    (slot_amo_old[amo_slot]),
-      .operand_i(slot_amo_operand[amo_slot]),
+      .amo_fn_i (amo_fn),
+      .strb_i   (amo_strb),
+      .old_i    (amo_old),
+      .operand_i(amo_operand),
       .new_o    (amo_new)
   );
 

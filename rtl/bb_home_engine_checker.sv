@@ -64,7 +64,7 @@ module bb_home_engine_checker
     input cache_id_t       [      SLOTS-1:0]             slot_cache,
     input slot_mask_t                                    slot_line_lost,
     input slot_mask_t                                    slot_fwd_taken,
-    input dat_flit_t       [      SLOTS-1:0]             slot_fwd,
+    input dat_flit_t                                     fwd_flit,
     input slot_mask_t                                    slot_io_grant,
     input slot_mask_t                                    slot_delta_grant,
     input slot_mask_t                                    slot_write_grant,
@@ -108,7 +108,7 @@ module bb_home_engine_checker
   wire                      unused_payload;
   assign unused_payload = ^{tbl_eng_admit_i, eng_cport_snp_o, eng_mem_write_o.slot,
                             eng_mem_write_o.cache, eng_mem_write_o.line, dir_eng_lookup_i.way,
-                            dir_eng_lookup_i.hit, slot_delta, mem_eng_rdata_i};
+                            dir_eng_lookup_i.hit, slot_delta, mem_eng_rdata_i, fwd_flit};
 
   function automatic slot_mask_t taken_by_cache(cache_id_t cache);
     slot_mask_t taken;
@@ -279,6 +279,11 @@ module bb_home_engine_checker
     assert property (lookup_here && dir_eng_lookup_i.full |->
                      (slot_snp_req[s] == '0) && !eng_mem_read_valid_o[s]);
 
+    // A lookup finds its slot with no snoop open, queued or waiting, so the engine can take the
+    // lookup's snoop line and kind without looking at the sequencer queues
+    a_lookup_no_snoop :
+    assert property (lookup_here |-> (slot_snoop_wait[s] == '0) && (slot_snoop_pending[s] == '0));
+
     // An answer follows every snoop response, and a grant follows its delta
     a_answer_after_snoops :
     assert property (slot_dat_grant[s] || slot_fwd_taken[s] || slot_io_grant[s] |->
@@ -360,7 +365,7 @@ module bb_home_engine_checker
 
     a_failed_fwd_err :
     assert property (slot_fwd_taken[s] && read_failed |->
-                     slot_fwd[s].err && (slot_fwd[s].data == '0));
+                     fwd_flit.err && (fwd_flit.data == '0));
     a_failed_fill_err :
     assert property (slot_dat_grant[s] && (slot_dat[s].msg == DAT_FILL) && read_failed |->
                      slot_dat[s].err && (slot_dat[s].data == '0));
@@ -490,7 +495,7 @@ bind bb_home_engine bb_home_engine_checker u_engine_checker (
     .slot_cache              (slot_cache),
     .slot_line_lost          (slot_line_lost),
     .slot_fwd_taken          (slot_fwd_taken),
-    .slot_fwd                (slot_fwd),
+    .fwd_flit                (fwd_flit),
     .slot_io_grant           (slot_io_grant),
     .slot_delta_grant        (slot_delta_grant),
     .slot_write_grant        (slot_write_grant),

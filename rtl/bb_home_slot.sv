@@ -60,15 +60,16 @@ module bb_home_slot
     input  logic    amo_grant_i,
     input  data_t   amo_new_i,
 
-    // Cache answers
-    output logic      dat_req_o,
-    output dat_flit_t dat_o,
-    output logic      dat_started_o,
-    input  logic      dat_grant_i,
-    input  logic      dat_drop_i,
-    output logic      fwd_valid_o,
-    output dat_flit_t fwd_o,
-    input  logic      fwd_taken_i,
+    // Cache answers, asked for without and with room in the ACK-wait table
+    output logic      [1:0] dat_ask_o,
+    output logic            dat_fail_o,
+    output dat_flit_t       dat_o,
+    output logic            dat_started_o,
+    input  logic            dat_grant_i,
+    input  logic            dat_drop_i,
+    output logic      [1:0] fwd_ask_o,
+    output logic            fwd_fail_hold_o,
+    input  logic            fwd_taken_i,
 
     // I/O answers
     output logic         io_req_o,
@@ -77,7 +78,6 @@ module bb_home_slot
     input  logic         io_drop_i,
 
     // Completion
-    input  logic tbl_ack_wait_ready_i,
     output logic done_o,
     output logic ack_o,
     output logic cache_to_cache_o,
@@ -211,7 +211,8 @@ module bb_home_slot
   logic                     recorded;
   logic                     owner_other;
   logic                     snoops_done;
-  logic                     tail_clear;
+  logic                     tail_base;
+  logic        [       1:0] tail_clear;
   logic                     last_flit;
   logic                     owner_flit;
   srsp_flit_t               owner_rsp;
@@ -227,7 +228,6 @@ module bb_home_slot
   logic                     data_beat_valid;
   dword_t                   data_beat;
   data_t                    data_value;
-  strb_t                    data_enable;
   logic                     gather_done;
   logic                     write_need;
   logic                     fill_open;
@@ -236,11 +236,44 @@ module bb_home_slot
   dword_t                   next_beat;
   logic                     answer_ack;
   logic                     answer_taken;
-  logic                     fwd_err;
+  logic                     fwd_open;
+  logic        [       1:0] dat_ask_q;
+  logic        [       1:0] dat_ask_d;
+  logic                     dat_started_q;
+  logic                     amo_req_q;
+  logic                     amo_req_d;
   logic                     fill_error;
   logic                     done;
   logic                     answer_sent_q;
+  logic                     drop_arm;
+  cache_mask_t              drop_watch;
   logic                     late_drop;
+
+  // DAT asks of an answer, without and with room in the ACK-wait table
+  function automatic logic [1:0] answer_asks(answer_e answer, logic run, logic snoops_clear,
+                                             logic owner_wait, logic read_busy, logic delta_base,
+                                             logic amo_done, logic err, beat_mask_t valid,
+                                             beat_mask_t sent, logic tail, logic ack);
+    logic [1:0] asks;
+    logic       last;
+    logic       opened;
+    logic       gathered;
+    last     = (~sent != '0) && ((~sent & (~sent - 1'b1)) == '0);
+    opened   = snoops_clear && !owner_wait && delta_base;
+    gathered = snoops_clear && !owner_wait && !read_busy && (&valid);
+    asks     = '0;
+    for (int unsigned room = 0; room < 2; room++) begin
+      logic clear;
+      clear = tail && ((room == 1) || !ack);
+      case (answer)
+        ANS_FILL: asks[room] = opened && ((valid & ~sent) != '0) && (!last || clear);
+        ANS_GRANT: asks[room] = snoops_clear && delta_base && !sent[0] && clear;
+        ANS_ATOMIC: asks[room] = gathered && (amo_done || err) && !sent[0] && clear;
+        default: ;
+      endcase
+    end
+    return run ? asks : '0;
+  endfunction
 
   // Answers that need the line from memory when no snoop supplies it
   function automatic logic answer_reads(answer_e answer, logic full_strb);
@@ -328,8 +361,10 @@ module bb_home_slot
 
   // The cache port drops a flit taken in the cycle its link falls, one cycle before the reset
   // shows here. A last flit sent then never reached the queue, so the slot stays and completes
-  // without its answer.
-  assign late_drop = answer_sent_q && port_gone && !gone_q;
+  // without its answer. The port to watch is selected from flops, because the reset arrives late.
+  assign drop_arm   = answer_sent_q && !gone_q && (kind_q != KIND_BACK_INVAL);
+  assign drop_watch = (drop_arm && !io_q) ? (cache_mask_t'(1) << cache_q) : '0;
+  assign late_drop  = ((drop_watch & cache_gone_i) != '0) || (drop_arm && io_q && io_gone_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,9 +392,11 @@ module bb_home_slot
   // table has room. The requester may reuse its transaction ID once the answer is in, and the
   // table frees the ID only when the slot ends, which is then in the next cycle. The room seen
   // here is enough, because a slot that sends its last flit cannot also end in that cycle.
-  assign tail_clear = !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
-                      !delta_req_q && (delta_count_q == '0) &&
-                      (!answer_ack || tbl_ack_wait_ready_i);
+  // Both cases of the room are given from flops, and the engine picks one late.
+  assign tail_base = !(write_plan_q && !write_pushed_q && !err_q) && !write_wait_q &&
+                     !delta_req_q && (delta_count_q == '0);
+  assign tail_clear[0] = tail_base && !answer_ack;
+  assign tail_clear[1] = tail_base;
 
   // A lost line is read only after every answer is in
   assign read_go = read_req_q && !evict_match_i && (!lost_q || snoops_done);
@@ -385,7 +422,6 @@ module bb_home_slot
     data_beat_valid = 1'b0;
     data_beat       = rdata_i.beat;
     data_value      = rdata_i.data;
-    data_enable     = '1;
     if (rdata_valid_i) begin
       data_beat_valid = 1'b1;
     end else if (take_snoop_data) begin
@@ -396,9 +432,6 @@ module bb_home_slot
       data_beat_valid = 1'b1;
       data_beat       = dword_q;
       data_value      = amo_new_i;
-    end
-    if (kind_q == KIND_WRITE_UNIQUE) begin
-      data_enable = ~written_q[data_beat];
     end
   end
 
@@ -721,6 +754,17 @@ module bb_home_slot
     end
   end
 
+  // Ask for the atomic ALU and the DAT channel from flops, set from the next state
+  assign amo_req_d = (answer_d == ANS_ATOMIC) && (phase_d == PH_RUN) && (snoop_wait_d == '0) &&
+                     !owner_wait_d && !read_req_d && !read_wait_d && (&valid_d) && !err_d &&
+                     !amo_done_d;
+  assign dat_ask_d = answer_asks(
+      answer_d, (phase_d == PH_RUN) && !gone_d, snoop_wait_d == '0, owner_wait_d,
+      read_req_d || read_wait_d, delta_base_d, amo_done_d, err_d, valid_d, sent_d,
+      !(write_plan_d && !write_pushed_d && !err_d) && !write_wait_d && !delta_req_d &&
+      (delta_count_d == '0), ((answer_d == ANS_FILL) || (answer_d == ANS_GRANT)) && !dropped_d &&
+      !gone_d);
+
   // Gather the last flags of all responses
   function automatic cache_mask_t last_flits(srsp_flit_t [CACHES-1:0] flits);
     cache_mask_t last;
@@ -765,6 +809,9 @@ module bb_home_slot
       add_q             <= '0;
       owner_op_q        <= OWNER_KEEP;
       amo_done_q        <= 1'b0;
+      amo_req_q         <= 1'b0;
+      dat_ask_q         <= '0;
+      dat_started_q     <= 1'b0;
       dropped_q         <= 1'b0;
       valid_q           <= '0;
       sent_q            <= '0;
@@ -801,6 +848,9 @@ module bb_home_slot
       add_q             <= add_d;
       owner_op_q        <= owner_op_d;
       amo_done_q        <= amo_done_d;
+      amo_req_q         <= amo_req_d;
+      dat_ask_q         <= dat_ask_d;
+      dat_started_q     <= (answer_d == ANS_FILL) && (sent_d != '0);
       dropped_q         <= dropped_d;
       valid_q           <= valid_d;
       sent_q            <= sent_d;
@@ -854,7 +904,9 @@ module bb_home_slot
     for (genvar y = 0; y < STRB_W; y++) begin : g_byte
       logic byte_write;
 
-      assign byte_write = data_beat_valid && (data_beat == dword_t'(b)) && data_enable[y];
+      // Keep the bytes that a WriteUnique brought, indexed by this beat so no mux is in the way
+      assign byte_write = data_beat_valid && (data_beat == dword_t'(b)) &&
+                          !((kind_q == KIND_WRITE_UNIQUE) && written_q[b][y]);
 
       always_ff @(posedge clk_i) begin
         if (admit_valid_i) begin
@@ -880,8 +932,8 @@ module bb_home_slot
   assign busy_o = phase_q != PH_IDLE;
   assign line_o = line_q;
   assign cache_o = cache_q;
-  assign snp_msg_o = (invalidate_q || lost_q || (lookup_take && lookup_i.lost)) ? SNP_INVALID :
-                                                                                   SNP_SHARED;
+  // The engine marks the snoops of a lookup that found the line lost
+  assign snp_msg_o = (invalidate_q || lost_q) ? SNP_INVALID : SNP_SHARED;
   assign snp_req_o = (lookup_take ? lookup_targets : '0) | pending_q;
 
   // Memory
@@ -904,62 +956,56 @@ module bb_home_slot
   assign delta_o.lost = (lost_q || (gone_q && requester_owned_q)) && !lost_counted_q;
 
   // Atomic ALU
-  assign amo_req_o = (answer_q == ANS_ATOMIC) && (phase_q == PH_RUN) && gather_done && !err_q &&
-                     !amo_done_q;
+  assign amo_req_o = amo_req_q;
   assign amo_fn_o = amo_fn_q;
   assign amo_strb_o = strb_q;
   assign amo_old_o = buffer_q[dword_q];
   assign amo_operand_o = data_q;
 
   // Cache answer from the line buffer
+  // A failing R beat of this Fill withdraws the ask in its cycle, which the engine applies.
+  assign dat_ask_o = dat_ask_q;
+
   always_comb begin
-    dat_req_o   = 1'b0;
     dat_o       = '0;
     dat_o.txn   = txn_q;
     dat_o.state = state_q;
     dat_o.err   = err_q;
     case (answer_q)
       ANS_FILL: begin
-        dat_req_o  = fill_open && (fill_ready != '0) && (!last_flit || tail_clear) && !fill_error;
         dat_o.msg  = DAT_FILL;
         dat_o.beat = fill_beat;
         dat_o.data = err_q ? '0 : buffer_q[fill_beat];
       end
       ANS_GRANT: begin
-        dat_req_o = snoops_done && delta_base_q && !sent_q[0] && tail_clear;
         dat_o.msg = DAT_UPGRADE_GRANT;
         dat_o.err = 1'b0;
       end
       ANS_ATOMIC: begin
-        dat_req_o   = gather_done && (amo_done_q || err_q) && !sent_q[0] && tail_clear;
         dat_o.msg   = DAT_ATOMIC_DATA;
         dat_o.state = ST_I;
         dat_o.data  = err_q ? '0 : data_q;
       end
       default: ;
     endcase
-    dat_req_o = dat_req_o && (phase_q == PH_RUN) && !gone_q;
   end
+
+  assign dat_fail_o = (answer_q == ANS_FILL) && !err_q;
 
   // A Fill that has sent a flit finishes its buffered beats ahead of other Fills' R beats
-  assign dat_started_o = (answer_q == ANS_FILL) && (sent_q != '0);
+  assign dat_started_o = dat_started_q;
 
-  // Fill beat straight from the R channel
+  // Fill beat straight from the R channel, asked for from flops like the buffered one
   // A failing last beat waits in the line buffer, because the delta that removes the requester
-  // must be applied before the last flit leaves.
-  assign fwd_err = err_q || rdata_i.err;
+  // must be applied before the last flit leaves. The engine builds the flit from the R beat and
+  // dat_o, whose txn, state and err are those of the Fill.
+  assign fwd_open = (answer_q == ANS_FILL) && fill_open && !snoop_data_q && !gone_q;
 
-  always_comb begin
-    fwd_valid_o = rdata_valid_i && (answer_q == ANS_FILL) && fill_open && !snoop_data_q &&
-                  (!last_flit || (tail_clear && !fill_error)) && !gone_q;
-    fwd_o = '0;
-    fwd_o.msg = DAT_FILL;
-    fwd_o.txn = txn_q;
-    fwd_o.beat = rdata_i.beat;
-    fwd_o.state = state_q;
-    fwd_o.err = fwd_err;
-    fwd_o.data = fwd_err ? '0 : rdata_i.data;
+  for (genvar room = 0; room < 2; room++) begin : g_fwd_ask
+    assign fwd_ask_o[room] = fwd_open && (!last_flit || tail_clear[room]);
   end
+
+  assign fwd_fail_hold_o = last_flit && !err_q;
 
   // I/O answer
   always_comb begin
@@ -969,13 +1015,13 @@ module bb_home_slot
     io_rsp_o.err = err_q;
     if (answer_q == ANS_READ_DATA) begin
       io_req_o      = gather_done && !sent_q[DWORDS-1] &&
-                      ((next_beat != dword_t'(DWORDS - 1)) || tail_clear);
+                      ((next_beat != dword_t'(DWORDS - 1)) || tail_base);
       io_rsp_o.msg = IORSP_READ_DATA;
       io_rsp_o.beat = next_beat;
       io_rsp_o.last = next_beat == dword_t'(DWORDS - 1);
       io_rsp_o.data = err_q ? '0 : buffer_q[next_beat];
     end else if (answer_q == ANS_COMP) begin
-      io_req_o      = gather_done && (write_pushed_q || err_q) && !sent_q[0] && tail_clear;
+      io_req_o      = gather_done && (write_pushed_q || err_q) && !sent_q[0] && tail_base;
       io_rsp_o.msg  = IORSP_COMP;
       io_rsp_o.last = 1'b1;
     end

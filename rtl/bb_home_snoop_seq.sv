@@ -15,6 +15,8 @@ module bb_home_snoop_seq
     // Snoops asked for by the slots
     input logic                   enq_valid_i,
     input slot_id_t               enq_slot_i,
+    input line_addr_t             enq_line_i,
+    input snp_msg_e               enq_msg_i,
     input line_addr_t [SLOTS-1:0] slot_line_i,
     input snp_msg_e   [SLOTS-1:0] slot_msg_i,
 
@@ -50,6 +52,10 @@ module bb_home_snoop_seq
   logic                     queued;
   logic                     head_valid;
   slot_id_t                 head_slot;
+  slot_id_t                 queue_slot;
+  line_addr_t               queue_line;
+  line_addr_t               head_line;
+  snp_msg_e                 head_msg;
   logic                     skip;
   logic                     issue;
   logic                     send;
@@ -67,9 +73,14 @@ module bb_home_snoop_seq
   assign busy_o      = open_q || (count_q != '0);
 
   // Serve the oldest waiting slot, or a new one straight away
+  // The line and kind of a new one come with it, so the lookup reaches the SNP flit late.
   assign queued      = count_q != '0;
   assign head_valid  = queued || enq_valid_i;
-  assign head_slot   = queued ? queue_q[read_q] : enq_slot_i;
+  assign queue_slot  = queue_q[read_q];
+  assign queue_line  = slot_line_i[queue_slot];
+  assign head_slot   = queued ? queue_slot : enq_slot_i;
+  assign head_line   = queued ? queue_line : enq_line_i;
+  assign head_msg    = queued ? slot_msg_i[queue_slot] : enq_msg_i;
 
   // A cache that has detached or is in endpoint reset is not snooped; its answer is Invalid
   // That answer comes from the queue only, so it never meets the lookup that asked for it. It
@@ -146,27 +157,28 @@ module bb_home_snoop_seq
   always_ff @(posedge clk_i) begin
     if (send) begin
       slot_q <= head_slot;
-      line_q <= slot_line_i[head_slot];
-      msg_q  <= slot_msg_i[head_slot];
+      line_q <= head_line;
+      msg_q  <= head_msg;
     end
   end
 
   // SNP flit
   assign snp_valid_o = send;
-  assign snp_o.msg   = slot_msg_i[head_slot];
-  assign snp_o.line  = slot_line_i[head_slot];
+  assign snp_o.msg   = head_msg;
+  assign snp_o.line  = head_line;
 
   // Route the answer to its slot
+  // A skipped snoop always comes from the queue, so it answers for the queue's head. Beat and data
+  // pass without the line match, because a slot reads them only with a data message.
   always_comb begin
     rsp_valid_o = match || kill || skip_answer;
-    rsp_slot_o  = skip_answer ? head_slot : slot_q;
+    rsp_slot_o  = skip_answer ? queue_slot : slot_q;
     rsp_kill_o  = kill || (skip_answer && (reset_i || lost_i));
-    rsp_o       = '0;
-    rsp_o.msg   = SRSP_INVALID;
-    rsp_o.line  = skip_answer ? slot_line_i[head_slot] : line_q;
-    rsp_o.last  = 1'b1;
-    if (match) begin
-      rsp_o = fixed;
+    rsp_o       = fixed;
+    if (!match) begin
+      rsp_o.msg  = SRSP_INVALID;
+      rsp_o.line = skip_answer ? queue_line : line_q;
+      rsp_o.last = 1'b1;
     end
   end
 
