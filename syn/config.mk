@@ -127,14 +127,14 @@ export CAP_MARGIN  = 20
 export CTS_CLUSTER_SIZE = 8
 
 # Timing repair
-# Hold is repaired to 0.3 ns above zero because the repair runs on estimated parasitics. On the
-# extracted wires the clock reaches the flops up to 0.22 ns sooner, which an output driven straight
-# from a flop loses against its minimum output delay. The I/O port takes 0.2 ns, because nearly
-# every one of its flops is fed from an input, and at 0.3 ns its hold repair needs more buffers
-# than the repair may insert.
-ifeq ($(SYN_TOP),bb_home_io_port)
-export HOLD_SLACK_MARGIN  = 0.2
-else
+# Hold is repaired to 0.2 ns above zero because the repair runs on estimated parasitics, which
+# differ from the routed ones most on the short paths that decide hold. The L1D and the snoop
+# filter take 0.3 ns, because on the extracted wires the clock can reach the flops 0.2 ns sooner
+# than estimated. The other home units keep 0.2 ns, because nearly every flop of theirs is fed
+# from an input and at 0.3 ns their hold repair needs more buffers than the repair may insert.
+ifneq ($(filter bb_l1d bb_home_dir,$(SYN_TOP)),)
 export HOLD_SLACK_MARGIN  = 0.3
+else
+export HOLD_SLACK_MARGIN  = 0.2
 endif
 export TNS_END_PERCENT    = 100
