@@ -1,7 +1,7 @@
 Bushbaby-L1D release 1.0
 ========================
 
-Release 1.0 is the first release of Bushbaby-L1D. It has every feature listed in the README and no known data corruption or hang. This page says which checks were run for the release, on which design, and which were not run, and it explains the known issues. The figures are in the README under *Measured results*, and the layout figures in the *Bushbaby-L1D layout* guide.
+Release 1.0 is the first release of Bushbaby-L1D. It has every feature listed in the README and no known data corruption or hang. This page says which checks were run for the release, on which design, and which were not run, and it explains the known issues. The figures are in the README under *Measured results*, and the layout figures in the *Bushbaby layout* guide.
 
 The design of the release is the RTL of commit 75b253d. The commits after it change the documents only.
 
@@ -35,7 +35,7 @@ What was run
      - worst setup slack −1.07 ns (total −50 ns) after detailed placement, before the timing repair. No setup or hold violation after the clock tree at either corner (worst setup slack +0.01 ns, shortest clock period 12.49 ns), but 57 max-slew violations (the write-mask pins ``A_BM`` of the data banks, 0.80 ns against 0.60 ns), 10 max-capacitance violations and 857 max-fanout violations (clock tree leaf buffers with up to 23 sinks against a limit of 8). Global routing was stopped unfinished after 110 minutes and 56 iterations to remove overflow. The design before the one-hot way prediction and the staged MSHR payload finished it, with a worst setup slack of −0.02 ns (one endpoint, slow corner) and no hold violation
    * - ``make pnr`` of the whole block, 3200 × 2600 µm die, macros placed by ``syn/macro_place.tcl``, density 0.35
      - commit ea8194e, whose RTL is that of commit 75b253d
-     - global routing without overflow, worst setup slack −0.46 ns on 4 endpoints and worst hold slack +0.09 ns at its end, worst of both corners. Detailed routing was started and had not finished when these notes were written. The figures of each step, and those of a first floorplan that missed setup by 1.04 ns after the clock tree, are in the *Bushbaby-L1D layout* guide (Results of the whole block)
+     - global routing without overflow, worst setup slack −0.46 ns on 4 endpoints and worst hold slack +0.09 ns at its end, worst of both corners. Detailed routing was started and had not finished when these notes were written. A first floorplan missed setup by 1.04 ns after the clock tree
    * - ``make pnr SYN_TOP=bb_fabric_port`` with the settings of ``syn/config.mk``
      - commit ea8194e
      - passed every check of the current report reader: no router DRC violation or unrouted net, worst setup slack 3.403 / 4.354 ns and worst hold slack 0.316 / 0.203 ns (slow / fast corner), no max-slew, max-capacitance or max-fanout violation, 2,640 cells after timing repair
@@ -71,7 +71,7 @@ A full ``.ci/run`` of release 1.0 in a fresh clone took 69 minutes of wall time 
 Known issues
 ------------
 
-The whole block is not yet shown at 80 MHz after routing. For the release its global routing ended without overflow, but with a worst setup slack of −0.46 ns on 4 endpoints, the worst from a tag's read data to the S2 register of the pipeline, and its detailed routing had not finished. A later run on the repaired design routed the whole block without a DRC violation and missed setup by 0.91 ns and hold by 0.47 ns on the extracted parasitics. The *Bushbaby-L1D layout* guide (Results of the whole block, and Results with the current port budget) gives the figures.
+The whole block is not yet shown at 80 MHz after routing. For the release its global routing ended without overflow, but with a worst setup slack of −0.46 ns on 4 endpoints, the worst from a tag's read data to the S2 register of the pipeline, and its detailed routing had not finished. A later run on the repaired design routed the whole block without a DRC violation and missed setup by 0.91 ns and hold by 0.47 ns on the extracted parasitics. The *Bushbaby layout* guide (Results) gives the figures of the design as it stands.
 
 After global routing, 2 max-slew violations (``A_BM[48]`` of data bank 1 and ``A_MEN`` of duplicate tag 0, at most 0.01 ns over 0.60 ns) and 1 max-capacitance violation (``B_DOUT[12]`` of fill buffer half 0, 0.08 pF against 0.064 pF) are left. The electrical repair of that step left none, so they came from the timing repair and the incremental routing after it. ``make pnr`` fails when any max-slew or max-capacitance violation is left after routing. The release runs of ``bb_snoop_ctrl`` listed 2 max-slew violations (address pins of two duplicate tag macros, 0.61 ns against 0.60 ns) and 7 max-capacitance violations, which the reader now fails, and that unit was not laid out again.
 

@@ -130,8 +130,9 @@ export CTS_CLUSTER_SIZE = 8
 # Hold is repaired to 0.2 ns above zero because the repair runs on estimated parasitics, which
 # differ from the routed ones most on the short paths that decide hold. The L1D and the snoop
 # filter take 0.3 ns, because on the extracted wires the clock can reach the flops 0.2 ns sooner
-# than estimated. The other home units keep 0.2 ns, because nearly every flop of theirs is fed
-# from an input and at 0.3 ns their hold repair needs more buffers than the repair may insert.
+# than estimated. The other home units keep 0.2 ns. At 0.3 ns the hold repair of the cache port,
+# the eviction queues, the registers and the I/O port needs more buffers than the repair may
+# insert, because nearly every flop of theirs is fed from an input.
 ifneq ($(filter bb_l1d bb_home_dir,$(SYN_TOP)),)
 export HOLD_SLACK_MARGIN  = 0.3
 else

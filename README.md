@@ -101,13 +101,13 @@ The ports, messages, registers and outcomes are specified in `doc/home_interface
 | `make formal` | SymbiYosys proofs of the store buffer, credit counters, fabric port, replay queue, victim buffer and MSHR file of the L1D, and of the home's cache port, request table and memory port |
 | `make model` | the Murphi protocol and pipeline models of the L1D and of the home node under rumur; `make model-full` runs the L1D protocol model at three addresses |
 | `make soak` | the random, peers, lrsc, flush and power_down tests on all three builds over 50 further fixed seeds, with 20,000-access streams for random and peers (outside CI, about an hour with three simulations side by side) |
-| `make synth` | synthesis of the L1D on IHP SG13G2, or of the home with `SYN_TOP=bb_home`, then its cell count and area (outside CI) |
-| `make pnr` | the layout flow of the L1D to its final report on extracted parasitics, then a check of the flow's reports for router DRC violations, unrouted nets, slack at both corners, the slack of the reset paths to the outputs and max slew and capacitance (outside CI); `SYN_TOP=<unit>` lays out one unit alone |
+| `make synth` | synthesis of the L1D and of the home on IHP SG13G2, side by side, then the cell count and area of each (outside CI); `SYN_TOP=<design>` synthesizes one design |
+| `make pnr` | the layout flow, to its final report on extracted parasitics, of the whole L1D with half of `JOBS` as threads, beside the eight units of the home, which is past 40,000 cells, with one thread each on the other half; then a check of each design's reports for router DRC violations, unrouted nets, slack at both corners, the slack of the L1D's reset paths to its outputs and max slew and capacitance, failing when any design fails (outside CI); `SYN_TOP=<design>` lays out one design, for example one unit of the L1D alone |
 | `make gates` | the synthesized netlist through the smoke test in Verilator, and through a reset from X in Icarus Verilog that must leave every control output known (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur (Debian package), Icarus Verilog and the OpenROAD flow scripts with the IHP SG13G2 PDK in `$PDK_ROOT`.
 
-Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The options of `make gates` and the run times of CI are given in `doc/release.rst`, and the layout flow, its floorplans and the checks of `make pnr` in `doc/layout.rst`.
+Every target uses as many jobs as the machine has cores, or `JOBS` when you set it (for example `JOBS=2 make test`). The options of `make gates` and the run times of CI are given in `doc/release.rst`, and the layout flow, its floorplans, the checks of `make pnr` and its results in `doc/layout.rst`.
 
 ## Measured results
 
@@ -131,11 +131,10 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
 | cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 162,440 cells, 3.68 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed, on release 1.0 and again on the netlist of the design as it stands on main | `make gates` |
-| whole block at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | missed on the design as it stands: setup −0.912 / +4.584 ns and hold −0.470 / −0.198 ns (slow / fast corner), 425 setup and 294 hold endpoints failing at the slow corner | `make pnr` |
-| whole block, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.961 / +4.584 ns setup, +0.581 / +0.235 ns hold (slow / fast corner), on the extracted parasitics | `make pnr` |
-| whole block, global routing overflow | none | none | `make pnr`, global routing step |
-| whole block, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | 0 router DRC violations and 0 unrouted nets; 5 max-slew and 1 max-capacitance violations | `make pnr` |
-| units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_fabric_port`, `bb_power_ctrl`, `bb_victim_buffer` and `bb_lsu` pass, `bb_snoop_ctrl` fails on 2 max-slew and 1 max-capacitance violations at macro pins with every slack positive, `bb_mshr_file` routes without a violation but misses setup by 0.462 ns at the slow corner (DAT input to the fill buffer); not run again: `bb_arrays`, which misses the SDC alone | `make pnr SYN_TOP=<unit>` |
+| whole L1D at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not reached on the design as it stands: detailed routing did not finish (42,981 violations after its third pass); −0.230 ns setup on 35 endpoints and +0.281 ns hold at the end of global routing, worst of both corners; the last routed run (commit 0ea66b9) missed by −0.912 / +4.584 ns setup and −0.470 / −0.198 ns hold (slow / fast corner) | `make pnr` |
+| whole L1D, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.961 / +4.584 ns setup, +0.581 / +0.235 ns hold (slow / fast corner), on the extracted parasitics of the last routed run (commit 0ea66b9); not reached on the design as it stands | `make pnr` |
+| whole L1D, global routing overflow | none | none | `make pnr`, global routing step |
+| whole L1D, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | not reached on the design as it stands; the last routed run (commit 0ea66b9) had 0 router DRC violations and 0 unrouted nets, and 5 max-slew and 1 max-capacitance violations | `make pnr` |
 
 ### Home node
 
@@ -161,6 +160,7 @@ The figures below were measured on the home node as it stands on main. Those of 
 | protocol model with two endpoint resets, no evictions; the same on one line with evictions; three caches with one reset | no error | no error, progress proved, 74,080, 95,977 and 304,732 states | `make model` |
 | proofs of the cache port (credits, endpoint reset), memory port (read and write order, nothing lost) and request table (one admission per line, locks, order), with a cover run each | pass | all pass; the cache port unbounded (k-induction), the memory port bounded at 10 cycles, the request table at 7 | `make formal` |
 | mutants of the home's units | every one killed, at most two waived in the whole table | 29 of 30 killed, m036 waived | `make mutants` |
+| home units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_home_regs`, `bb_home_cache_port` and `bb_home_io_port` pass; `bb_home_evict` (+1.477 ns at the end of global routing, 1,548 router violations after its second pass) and `bb_home_mem` (+0.30 ns after its clock tree) had not finished routing; `bb_home_table` misses by −1.48 ns during the timing repair after its clock tree and was not routed; `bb_home_engine` misses by −2.40 ns after placement and was not routed; the detailed routing of `bb_home_dir` did not finish (16,190 violations after its second pass, −0.097 ns setup at the end of global routing) | `make pnr` |
 
 ## Known issues
 
@@ -168,12 +168,12 @@ The issues of the L1D are explained in `doc/release.rst`.
 
 | Issue | Reason |
 |---|---|
-| the routed whole L1D misses 80 MHz | on the design as it stands the whole L1D routes without a DRC violation, and on the extracted parasitics the worst setup slack is −0.912 ns (425 endpoints, from `core_l1d_req_valid_i` through ten hold delay cells to the tag enables) and the worst hold slack −0.470 / −0.198 ns at the slow / fast corner (gated MSHR clock against the arrays' clock, 2.96 ns of routed clock skew), with 5 max-slew and 1 max-capacitance violations (`make pnr`); the input paths carry the delay cells because the port budget counts from the edge at `clk_i` while the tree delays the flops by about 4 ns; earlier floorplans and runs ended global routing at −0.46, −0.34 and −0.077 ns, and `doc/layout.rst` gives them all |
+| `make pnr` fails: the whole L1D is not shown at 80 MHz | on the design as it stands the detailed routing of the whole L1D did not finish in the run made for it (42,981 violations after its third pass, with 4 threads on a loaded machine), and global routing ended at −0.230 ns setup on 35 endpoints and +0.281 ns hold (`make pnr`); the last routed run, on commit 0ea66b9, missed by −0.912 ns setup and −0.470 / −0.198 ns hold (slow / fast corner) on the extracted wires, with 5 max-slew and 1 max-capacitance violations; the clock tree reaches the flops 2.1 to 5.5 ns after the edge and the clock gates at about 1.9 ns, so the gate enables lose about 3 ns and every input carries hold delay cells, and the estimated parasitics of the repair steps gave up about 0.85 ns of setup and 0.65 ns of hold to the extracted ones; `doc/layout.rst` gives the figures |
 | the port budget leaves nothing between the blocks | each link's cycle is split between its two ends with nothing left over (8.75 ns for the L1D and 3.75 ns for the home on a link from the L1D, 3.75 ns and 8.75 ns on a link from the home), so the wires between the L1D and the home, clock skew between them and the output clamp of a powered-off L1D must be timed at the top level |
 | the APB requester must be reset with the L1D | an access still open when `rst_ni` falls is never answered, as the interface specification (Reset) says; an integrator whose APB bridge also serves other cores cannot follow that rule |
-| the home's link ports miss the current port budget after its clock tree | the worst cache-port or I/O-port input misses its 8.75 ns input delay by 2.56 ns, and 552 of its 729 output bits miss, every one a link output, by up to 1.82 ns against the 3.75 ns that the L1D allows (`make synth SYN_TOP=bb_home`, the flow's placement and clock tree, then `openroad`); the budget counts from the edge at `clk_i`, and the 3.1 to 3.6 ns of the clock tree go against it on both sides; the home has not been routed |
-| `bb_mshr_file` laid out alone misses setup | −0.462 ns at the slow corner, from the DAT input to the data pins of the fill buffer, a path that the block has too (`make pnr SYN_TOP=bb_mshr_file`) |
-| small max-slew and max-capacitance violations are left after routing | 5 max-slew (up to 0.63 ns over) and 1 max-capacitance (0.01 pF over) on the routed whole L1D, 2 max-slew and 1 max-capacitance at macro pins of `bb_snoop_ctrl` laid out alone (0.06 ns and 0.001 pF over); `make pnr` fails on any after routing |
+| the home's link ports miss the current port budget at the top of the home | laid out whole to its clock tree on commit 0ea66b9, the worst cache-port or I/O-port input missed its 8.75 ns input delay by 2.56 ns, and 552 of its 729 output bits missed, every one a link output, by up to 1.82 ns against the 3.75 ns that the L1D allows (`make pnr SYN_TOP=bb_home` to the clock tree, then `openroad`); the budget counts from the edge at `clk_i`, and the 3.1 to 3.6 ns of the clock tree go against it on both sides; each port laid out alone meets it |
+| `bb_mshr_file` laid out alone misses setup | −0.462 ns at the slow corner on commit 86c542c, from the DAT input to the data pins of the fill buffer, a path that the L1D has too (`make pnr SYN_TOP=bb_mshr_file`); plain `make pnr` lays out the whole L1D instead |
+| small max-slew and max-capacitance violations are left after routing | 5 max-slew (up to 0.63 ns over) and 1 max-capacitance (0.01 pF over) on the last routed whole L1D (commit 0ea66b9), 2 max-slew and 1 max-capacitance at macro pins of `bb_snoop_ctrl` laid out alone (0.06 ns and 0.001 pF over), and 6 max-slew and 1 max-capacitance at the end of global routing of `bb_home_dir`; `make pnr` fails on any after routing |
 | the router's DRC count is not a sign-off check | the router skips some LEF58 enclosure rules (DRT-0349), and no KLayout DRC or LVS is run |
 | a home link drop without a reset of the L1D is not handled | the interface specification requires the reset, and the proofs assume it |
 | the MSHR file proof is bounded | to 24 cycles, because PDR did not converge within five minutes |
@@ -187,7 +187,7 @@ The issues of the L1D are explained in `doc/release.rst`.
 | the home's back-invalidation victim is chosen round robin | a per-set pointer steps past each victim, so the way taken is the least recently allocated only once a set has filled in pointer order; the plan asks for the least recently allocated way |
 | a complete WriteBackDirty can be lost to an endpoint reset | one whose last flit has arrived but whose header has not yet entered the eviction queue is dropped with its data; its line then counts in LINE_LOST, as the specification (Endpoint reset) says, while the plan keeps it |
 | a WriteUnique cut short is not detected | its staging buffer takes the I/O port's next data flits as the missing beats, as the home specification (Errors) says |
-| the home misses 80 MHz | after its clock tree the worst setup slack is −6.14 ns (11,827 endpoints at the slow corner), in the request table (56 cells from one dependency row to another), whose admission also checks, picks and compares 52 entries with the locks in one cycle, then −3.04 ns in the engine (`make synth SYN_TOP=bb_home`, the flow's placement and clock tree, then `openroad`) |
+| `make pnr` fails: the home is not shown at 80 MHz | laid out alone, the request table misses setup by 1.48 ns during the timing repair after its clock tree (−3.48 ns after placement, down from −10.52 ns before its admission was restructured), from `admit` to the dependency rows and from a port reset through the ACK-wait allocation; the engine misses by 2.40 ns after placement (down from −4.63 ns), from the slot of an R beat to the DAT flit at the cache-port output; neither was routed; the detailed routing of the snoop filter did not finish (16,190 violations after its second pass, mostly Metal2 shorts and spacing at the macro pins) after global routing ended at −0.097 ns on 2 endpoints (`make pnr`); the detailed routing of the eviction queues and the global routing of the memory port had not finished either |
 | the transaction slot is long | `rtl/bb_home_slot.sv` has about 1,000 lines, past the house limit for one module |
 | the system test accepts older values after an L1D reset | every line that the reset core touched may read back an older value, not only the lines it owned; the exact set is checked by the home testbench |
 | two home proofs are bounded | the memory port to 10 cycles and the request table to 7, because unbounded proofs did not converge in five minutes |
