@@ -211,7 +211,7 @@ The figures below were measured with the SDC, the configuration and the checks d
      - 0.949 / 2.661 (slow / fast corner)
      - hold 0.258 / 0.051 ns, no router DRC violation, unrouted net, max-slew or max-capacitance violation; passed
 
-The L1D's worst paths after the clock tree end at the SRSP register of the fabric port, at the enable of the MSHR file's clock gate, and at the pipeline's idle flag for the power controller. The clock tree reaches the flops 2.1 to 5.5 ns after the edge, and the clock gates about 1.9 ns after it, so a gate's enable loses about 3 ns of the cycle, and every input needs delay cells to meet its 0.5 ns minimum delay. The last routed run of the whole L1D, on the RTL of commit 0ea66b9 and with a hold margin of 0.2 ns, ended global routing at −0.077 ns and missed on the extracted wires by −0.912 / +4.584 ns setup and −0.470 / −0.198 ns hold (slow / fast corner), with 5 max-slew and 1 max-capacitance violations, while its reset paths to the outputs met the specification with +3.961 / +4.584 ns setup and +0.581 / +0.235 ns hold. The estimated parasitics that every repair step uses therefore gave up about 0.85 ns of setup and 0.65 ns of hold to the extracted ones, and no repair runs after detailed routing.
+The L1D's worst paths after the clock tree end at the SRSP register of the fabric port, at the enable of the MSHR file's clock gate, and at the pipeline's idle flag for the power controller. The clock tree reaches the flops 2.1 to 5.5 ns after the edge, and the clock gates about 1.9 ns after it, so a gate's enable loses about 3 ns of the cycle, and every input needs delay cells to meet its 0.5 ns minimum delay. The last routed run of the whole L1D, on commit 0ea66b9, whose L1D RTL later commits leave unchanged, and with a hold margin of 0.2 ns, ended global routing at −0.077 ns and missed on the extracted wires by −0.912 / +4.584 ns setup and −0.470 / −0.198 ns hold (slow / fast corner), with 5 max-slew and 1 max-capacitance violations, while its reset paths to the outputs met the specification with +3.961 / +4.584 ns setup and +0.581 / +0.235 ns hold. The estimated parasitics that every repair step uses therefore gave up about 0.85 ns of setup and 0.65 ns of hold to the extracted ones, and no repair runs after detailed routing.
 
 The request table's worst paths after placement now run from ``admit`` to the dependency rows and to the admission register, and from a port reset through the ACK-wait allocation. The engine's worst path runs from the slot of an R beat to the DAT flit at the cache-port output, where the wires from the eight slots' line buffers to the output pins take most of the time after the pick.
 

@@ -131,10 +131,10 @@ The figures below were measured on release 1.0. Those of `make test`, `make cove
 | seed soak: random, peers, lrsc, flush and power_down on the three builds, seeds 1001 to 1050, 20,000-access streams for random and peers | no failure | 750 passed, 0 failed (the three soaks before this release's snoop fix also gave 750 passed, 0 failed) | `make soak` |
 | cells and area after synthesis, macros included | reported | 165,417 cells, 3.68 mm² (90,800 of them are buffers, which global placement removes); 162,440 cells, 3.68 mm² on the design as it stands on main, in the synthesis step of `make pnr` | `make synth` |
 | synthesized netlist: smoke test in Verilator, reset from X in Icarus Verilog | pass, every control output known | smoke 204 checks passed, reset check 44 passed and 0 failed, on release 1.0 and again on the netlist of the design as it stands on main | `make gates` |
-| whole L1D at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not reached on the design as it stands: detailed routing did not finish (42,981 violations after its third pass); −0.230 ns setup on 35 endpoints and +0.281 ns hold at the end of global routing, worst of both corners; the last routed run (commit 0ea66b9) missed by −0.912 / +4.584 ns setup and −0.470 / −0.198 ns hold (slow / fast corner) | `make pnr` |
-| whole L1D, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.961 / +4.584 ns setup, +0.581 / +0.235 ns hold (slow / fast corner), on the extracted parasitics of the last routed run (commit 0ea66b9); not reached on the design as it stands | `make pnr` |
+| whole L1D at 80 MHz, setup and hold at both corners after routing, on extracted parasitics | no violation | not reached on the design as it stands: detailed routing did not finish (42,981 violations after its third pass); −0.230 ns setup on 35 endpoints and +0.281 ns hold at the end of global routing, worst of both corners; the last routed run (commit 0ea66b9, whose L1D RTL is that of the design as it stands, with a hold margin of 0.2 ns) missed by −0.912 / +4.584 ns setup and −0.470 / −0.198 ns hold (slow / fast corner) | `make pnr` |
+| whole L1D, reset from `rst_ni` to the 12 control outputs, the interface specification's 8.75 ns after the edge | slack of at least 0 ns | +3.961 / +4.584 ns setup, +0.581 / +0.235 ns hold (slow / fast corner), on the extracted parasitics of the last routed run (commit 0ea66b9, whose L1D RTL is that of the design as it stands, with a hold margin of 0.2 ns) | `make pnr` |
 | whole L1D, global routing overflow | none | none | `make pnr`, global routing step |
-| whole L1D, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | not reached on the design as it stands; the last routed run (commit 0ea66b9) had 0 router DRC violations and 0 unrouted nets, and 5 max-slew and 1 max-capacitance violations | `make pnr` |
+| whole L1D, router DRC violations, unrouted nets, max-slew and max-capacitance violations after routing | 0 each | not reached on the design as it stands; the last routed run (commit 0ea66b9, whose L1D RTL is that of the design as it stands, with a hold margin of 0.2 ns) had 0 router DRC violations and 0 unrouted nets, and 5 max-slew and 1 max-capacitance violations | `make pnr` |
 
 ### Home node
 
