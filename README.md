@@ -152,7 +152,7 @@ The figures below were measured on the home node as it stands on main. Those of 
 | one L1D streaming 128 KiB against the home with a 34-cycle memory, fill-link utilization as the L1D's stream_bandwidth test measures it | at least 85% | 89.3% | `make test` (sys_stream) |
 | home tests of `dv/tests/list` | all pass | 83 of 83 passed | `make test` |
 | four-cache system tests of `dv/tests/list` (random traffic on the three L1D builds, flush and rejoin, L1D reset, 32 KiB stride, streaming, a late read error) | all pass | 9 of 9 passed, on the three L1D builds | `make test` |
-| line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.6% (1,012 of 1,016 lines), 98.9% (712 of 720 branches) | `make coverage` |
+| line and branch coverage of the home's RTL (`rtl/bb_home_*.sv`), within the coverage of all of `rtl/` | 90% each | 99.2% (1,130 of 1,139 lines), 98.1% (763 of 778 branches) | `make coverage` |
 | directory pipeline model, two requests and one eviction | no error, every cover hit | no error, every cover hit, 53,416 states | `make model` |
 | directory pipeline model, three requests and no eviction, filling the set | no error, every cover hit | no error, every cover hit, 198,116 states | `make model` |
 | protocol model, two caches, two lines, one snoop-filter way | no error | no error, progress proved, 843,866 states | `make model` |
