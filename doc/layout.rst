@@ -195,9 +195,9 @@ The figures below were measured with the SDC, the configuration and the checks d
      - +0.30 after the clock tree, no failing endpoint
      - not routed
    * - ``bb_home_evict``
-     - detailed routing, not finished: 1,548 violations after the second routing pass; the current RTL
-     - +1.477 at the end of global routing
-     - hold +0.201 ns, no max-slew or max-capacitance violation at the end of global routing
+     - final report; the current RTL
+     - 1.520 / 3.596 (slow / fast corner)
+     - hold 0.323 / 0.016 ns, no router DRC violation, unrouted net, max-slew or max-capacitance violation; passed
    * - ``bb_home_regs``
      - final report; the current RTL
      - 4.497 / 7.137 (slow / fast corner)

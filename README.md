@@ -160,7 +160,7 @@ The figures below were measured on the home node as it stands on main. Those of 
 | protocol model with two endpoint resets, no evictions; the same on one line with evictions; three caches with one reset | no error | no error, progress proved, 74,080, 95,977 and 304,732 states | `make model` |
 | proofs of the cache port (credits, endpoint reset), memory port (read and write order, nothing lost) and request table (one admission per line, locks, order), with a cover run each | pass | all pass; the cache port unbounded (k-induction), the memory port bounded at 10 cycles, the request table at 7 | `make formal` |
 | mutants of the home's units | every one killed, at most two waived in the whole table | 29 of 30 killed, m036 waived | `make mutants` |
-| home units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_home_regs`, `bb_home_cache_port` and `bb_home_io_port` pass; `bb_home_evict` (+1.477 ns at the end of global routing, 1,548 router violations after its second pass) and `bb_home_mem` (+0.30 ns after its clock tree) had not finished routing; `bb_home_table` misses by −1.48 ns during the timing repair after its clock tree and was not routed; `bb_home_engine` misses by −2.40 ns after placement and was not routed; the detailed routing of `bb_home_dir` did not finish (16,190 violations after its second pass, −0.097 ns setup at the end of global routing) | `make pnr` |
+| home units laid out alone, every check of `make pnr` | pass | on the design as it stands: `bb_home_evict`, `bb_home_regs`, `bb_home_cache_port` and `bb_home_io_port` pass; `bb_home_mem` (+0.30 ns after its clock tree) had not finished routing; `bb_home_table` misses by −1.48 ns during the timing repair after its clock tree and was not routed; `bb_home_engine` misses by −2.40 ns after placement and was not routed; the detailed routing of `bb_home_dir` did not finish (16,190 violations after its second pass, −0.097 ns setup at the end of global routing) | `make pnr` |
 
 ## Known issues
 
@@ -187,7 +187,7 @@ The issues of the L1D are explained in `doc/release.rst`.
 | the home's back-invalidation victim is chosen round robin | a per-set pointer steps past each victim, so the way taken is the least recently allocated only once a set has filled in pointer order; the plan asks for the least recently allocated way |
 | a complete WriteBackDirty can be lost to an endpoint reset | one whose last flit has arrived but whose header has not yet entered the eviction queue is dropped with its data; its line then counts in LINE_LOST, as the specification (Endpoint reset) says, while the plan keeps it |
 | a WriteUnique cut short is not detected | its staging buffer takes the I/O port's next data flits as the missing beats, as the home specification (Errors) says |
-| `make pnr` fails: the home is not shown at 80 MHz | laid out alone, the request table misses setup by 1.48 ns during the timing repair after its clock tree (−3.48 ns after placement, down from −10.52 ns before its admission was restructured), from `admit` to the dependency rows and from a port reset through the ACK-wait allocation; the engine misses by 2.40 ns after placement (down from −4.63 ns), from the slot of an R beat to the DAT flit at the cache-port output; neither was routed; the detailed routing of the snoop filter did not finish (16,190 violations after its second pass, mostly Metal2 shorts and spacing at the macro pins) after global routing ended at −0.097 ns on 2 endpoints (`make pnr`); the detailed routing of the eviction queues and the global routing of the memory port had not finished either |
+| `make pnr` fails: the home is not shown at 80 MHz | laid out alone, the request table misses setup by 1.48 ns during the timing repair after its clock tree (−3.48 ns after placement, down from −10.52 ns before its admission was restructured), from `admit` to the dependency rows and from a port reset through the ACK-wait allocation; the engine misses by 2.40 ns after placement (down from −4.63 ns), from the slot of an R beat to the DAT flit at the cache-port output; neither was routed; the detailed routing of the snoop filter did not finish (16,190 violations after its second pass, mostly Metal2 shorts and spacing at the macro pins) after global routing ended at −0.097 ns on 2 endpoints (`make pnr`); the global routing of the memory port had not finished either |
 | the transaction slot is long | `rtl/bb_home_slot.sv` has about 1,000 lines, past the house limit for one module |
 | the system test accepts older values after an L1D reset | every line that the reset core touched may read back an older value, not only the lines it owned; the exact set is checked by the home testbench |
 | two home proofs are bounded | the memory port to 10 cycles and the request table to 7, because unbounded proofs did not converge in five minutes |
